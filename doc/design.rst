@@ -1,0 +1,159 @@
+Amlune-EQ design
+================
+
+Amlune-EQ equalizes and slices the receive signal of one 100BASE-TX port. The
+data path runs one symbol per cycle on the recovered symbol clock and never
+stalls. A sample enters from the ADC, is conditioned in the front end, filtered
+by the feed-forward equalizer (FFE), cleaned of narrowband tones, and sliced
+with decision feedback. The decision leaves the block 12 cycles after its main
+sample entered, whatever the state of the loops around the path.
+
+::
+
+              +--------+   +---------+   +---------+   +-------------------+
+  adc_data -->| amq_fe |-->| amq_ffe |-->| amq_rfi |-->| amq_dfe           |--> dec_valid
+              | offset |   | 16 taps |   | 2 tone  |   | 10 taps, slicer,  |    dec_symbol
+  pga_gain <--| AGC    |   |         |   | cells   |   | error, MSE, MLT-3 |    dec_bit
+              | BLW    |   +---------+   +---------+   +-------------------+
+              +--------+        ^             ^             |
+                   |            +-------------+----- decision broadcast
+                   v                                        |
+              +--------+                  +---------+   +---------+
+  pi_code  <--| amq_tr |                  | amq_acq |   | amq_seq |
+              +--------+                  +---------+   +---------+
+                                                             |
+  APB4 <------------------------------------------------> amq_regs
+
+Units
+-----
+
+=========  ================================================================
+Unit       Contents
+=========  ================================================================
+amq_fe     ADC input register, offset removal, AGC driving ``pga_gain``,
+           signal detect, gain compensation, baseline wander (BLW) stage
+amq_ffe    16-tap transposed FFE with per-tap power-down and preset load
+amq_rfi    canceller stage and two tone cells
+amq_dfe    10-tap DFE, adaptive-threshold slicer, error, erasure, MSE,
+           MLT-3 decoding
+amq_tr     Mueller-Müller detector, second-order loop, phase-step limiter
+amq_acq    64-bin Goertzel scan that hands tones to free cells
+amq_seq    state machine, gears, update strobe, power policy
+amq_regs   APB4 slave, interrupts, shadow capture
+=========  ================================================================
+
+The top, ``amq_eq``, has flat ports and instantiates each unit once. The units
+talk through SystemVerilog interfaces with modports: the conditioned sample
+stream (``amq_sample_if``), the equalized stream (``amq_eq_if``, FFE to
+canceller and canceller to DFE), the decision broadcast (``amq_dec_if``), the
+sequencer's control bus (``amq_ctrl_if``), the acquisition-to-cell bus
+(``amq_cell_if``) and the register bus (``amq_reg_if``). Every width and format
+is defined in ``amq_pkg``.
+
+Data path
+---------
+
+The front end registers the ADC code, subtracts the offset and BLW estimates,
+applies the gain compensation, and saturates to the 12-bit conditioned sample.
+It takes four cycles. The gain compensation is a constant table of inverse PGA
+steps. It is 1 until the first lock, and afterwards undoes every AGC step from
+exactly the first sample taken at the new gain.
+
+The FFE is in transposed form. Every tap multiplies the current sample, and a
+registered chain of partial sums adds the products, so the longest path is one
+multiply and one add for any number of taps. The cursor is tap 3. Its
+coefficient is held after a preset load and is the gain reference of the
+equalizer, while the slicer level adapts. A pruned tap has its multiplier input
+gated and its product register cleared and held, and its coefficient is kept
+for the next unprune. The chain still carries the sum, so the latency does not
+change.
+
+The canceller stage subtracts the tone cells' estimates from the FFE output at
+one fixed register stage. A free cell contributes exactly zero.
+
+The DFE sums taps 2 to 10 one cycle ahead from registered decisions by adding
+or subtracting each coefficient. Tap 1 closes the loop with the slicer in a
+single cycle. The slicer compares y(n) with plus and minus half the level A.
+The error e(n) = y(n) - A a(n) is registered, and with it the decision, the
+slicer input, the erasure flag and the level form the decision broadcast that
+feeds every loop.
+
+Latency
+-------
+
+=====================  ======  ==========================================
+Stage                  Cycles  Registers
+=====================  ======  ==========================================
+Front end              4       input, subtraction, gain, output
+FFE look-ahead         3       precursor taps 0 to 2
+FFE                    2       product, output
+Canceller              1       canceller output
+Slicer and output      2       decision, output
+Total L                12
+=====================  ======  ==========================================
+
+The broadcast follows one cycle after the decision ports, so an adaptive loop
+receives the error of a symbol 9 cycles after that symbol's main sample left
+the front end.
+
+Loops
+-----
+
+Automatic gain control
+    The AGC measures the mean magnitude and the clipped samples over a window
+    and steps ``pga_gain`` by one code per window toward its target. Once the
+    link has locked it steps only on clipping or on a large change of the
+    slicer level, and each of those steps is compensated digitally.
+
+Offset and baseline wander
+    Offset removal is a slow running mean of the samples. The BLW estimator is
+    subtracted ahead of the FFE and adapts from the slicer error in two gears.
+    A long run of one level flags the fast gear and freezes the other
+    equalizer loops, so that the DC of the run goes into the BLW estimate
+    alone.
+
+Timing recovery
+    The Mueller-Müller detector works on the conditioned samples before the
+    FFE, so that the timing equilibrium depends on the channel only and the
+    adaptive FFE cannot drift against it. Its bias term beta x(n) a(n) scales
+    with the signal amplitude, so the lock point does not move with the gain.
+    A second-order loop drives the phase interpolator by at most one code per
+    update and per cycle.
+
+Equalizer adaptation
+    One LMS engine with one multiplier serves all FFE taps in round-robin
+    order. DFE taps update by adding or subtracting the scaled error. Updates
+    happen on the sequencer's update strobe, once per symbol during startup and
+    once every 16 symbols after convergence.
+
+Tone cancellation
+    Each tone cell runs a numerically controlled oscillator, a leaky complex
+    LMS weight and a second-order PLL. The acquisition scan finds tones in the
+    slicer error with eight Goertzel lanes and hands them to free cells.
+
+Sequencer
+---------
+
+=======  =================================================================
+State    Behaviour
+=======  =================================================================
+IDLE     waits for signal detect, decisions invalid
+AGC      AGC at full rate, equalizer and timing idle
+BLIND    cable-class preset, acquisition gear, adaptation on every symbol
+TRAIN    decision-directed, decisions valid
+TRACK    lock, tracking gear, decimation and pruning after a settle dwell
+MANUAL   software taps, timing and AGC running, decisions valid
+=======  =================================================================
+
+Signal loss, a software restart or clearing ``CTRL.ENABLE`` returns every state
+to IDLE. The conditions of each transition are given in the interface
+specification, section Operating states.
+
+Reset
+-----
+
+The reset is synchronous. It does not load ``pi_code`` with 0 at once, because
+a jump of the interpolator would shorten one period of the clock that the
+block itself runs on. Instead the code walks to 0 one step per cycle, and a
+64-stage shift register that fills during reset forces 0 at the end. Hold
+``rst_n`` low for at least 65 cycles.

@@ -1,0 +1,639 @@
+Amlune-EQ interface specification
+=================================
+
+Amlune-EQ is the receive DSP of one 100BASE-TX port. It takes one 8-bit ADC
+sample per symbol, steers the programmable gain amplifier (PGA) and the phase
+interpolator (PI) of the analog front end, and delivers one ternary decision and
+its MLT-3 decoded bit per symbol at a fixed latency. Software reaches it through
+an APB4 slave on the same clock. This document states what you see at the ports
+and registers, with enough detail to verify the block from it.
+
+Clock
+-----
+
+The block has one clock, ``clk``, at the 125 MBd symbol rate. It is the recovered
+symbol clock. The analog front end rotates its 125 MHz reference with the PI,
+which the block steers through ``pi_code``, and the ADC samples on the same
+rising edge. Every cycle therefore carries exactly one far-end symbol, and a
+far-end frequency offset shows up as a steady ramp of ``pi_code`` (200 ppm is
+0.0256 codes per symbol). There is no second clock and no clock crossing.
+
+``pi_code`` has 128 steps per symbol, so one step moves the sampling edge by
+62.5 ps. Raising ``pi_code`` by one code delays the next rising edge by 62.5 ps,
+and lowering it advances the edge by the same amount. The code wraps modulo 128.
+Because a code change stretches or shortens one clock period, ``pi_code``
+changes by at most one code (modulo 128) from one cycle to the next in every
+mode, reset included. The timing constraints add 62.5 ps to the setup
+uncertainty of the 8 ns clock for this reason.
+
+Ports
+-----
+
+All outputs are driven by registers. All inputs are sampled on the rising edge
+of ``clk``.
+
+==============  =====  =====  ========================================================
+Port            Width  Dir    Description
+==============  =====  =====  ========================================================
+``clk``         1      in     Recovered symbol clock, 125 MHz
+``rst_n``       1      in     Synchronous reset, active low
+``adc_data``    8      in     ADC sample, two's complement, one per cycle
+``pga_gain``    5      out    PGA gain code, gain in dB = code - 12
+``pi_code``     7      out    PI phase code, 62.5 ps per code
+``dec_valid``   1      out    ``dec_symbol`` and ``dec_bit`` carry a valid decision
+``dec_symbol``  2      out    Ternary decision, two's complement (+1 = 01, 0 = 00, -1 = 11)
+``dec_bit``     1      out    MLT-3 decoded bit, 1 when the symbol differs from the previous one
+``lock``        1      out    Decision-directed lock, high exactly in the TRACK state
+``mse``         16     out    Slicer MSE estimate, see Number formats
+``tone0_freq``  24     out    Frequency word of tone cell 0
+``tone0_lock``  1      out    Tone cell 0 reports lock
+``tone1_freq``  24     out    Frequency word of tone cell 1
+``tone1_lock``  1      out    Tone cell 1 reports lock
+``irq``         1      out    OR of the enabled interrupt status bits
+``paddr``       12     in     APB byte address, bits 1:0 ignored
+``psel``        1      in     APB select
+``penable``     1      in     APB enable
+``pwrite``      1      in     APB write
+``pwdata``      32     in     APB write data
+``pstrb``       4      in     APB byte strobes
+``pprot``       3      in     APB protection, accepted and ignored
+``prdata``      32     out    APB read data
+``pready``      1      out    APB ready, low in reset, high otherwise
+``pslverr``     1      out    APB error response
+==============  =====  =====  ========================================================
+
+``dec_symbol`` never takes the value 10. The tone ports change only when the
+cells run (see Tone cells).
+
+Number formats
+--------------
+
+A format sI.F is a two's complement number with I integer bits besides the sign
+and F fractional bits. UI.F is unsigned. Values are in units of the ADC full
+scale, so the ADC code c stands for c/128.
+
+==================  =====  =======  ===================================================
+Quantity            Bits   Format   Notes
+==================  =====  =======  ===================================================
+ADC sample          8      s0.7     code c is c/128
+Conditioned sample  12     s2.9     front-end output x(n), the ADC code enters as c·4
+FFE coefficient     14     s2.11
+Equalized value     14     s3.10    FFE output, canceller output v(n), slicer input y(n),
+                                    error e(n), tone estimates
+DFE coefficient     12     s1.10
+Level A             13     U3.10    amplitude of the +1 symbol at the slicer
+MSE                 16     U-2.18   ``mse`` = E[e²]/A² · 2^18, saturating at 0xFFFF
+Beta                10     U1.9     timing detector bias factor
+Tone frequency      24     U0.24    cycles per symbol, 7.45 Hz per LSB at 125 MBd
+Tone weight         16     s3.12    each of the real and imaginary parts
+Tone power          16     U4.12    |w|², the scale of the tone thresholds
+==================  =====  =======  ===================================================
+
+Every narrowing saturates to the largest magnitude of the target format and
+sets the matching sticky bit of ``SAT_FLAGS``. The MSE estimate is the one
+exception: it saturates at 0xFFFF without a flag, because it starts there. Nothing wraps, except the PI code
+and the tone phase accumulators, which are angles.
+
+Latency
+-------
+
+Cycle i is the clock period that follows rising edge i. The value on
+``adc_data`` in cycle i is captured at the end of cycle i. The decision for the
+symbol whose main sample is that value appears on ``dec_valid``,
+``dec_symbol`` and ``dec_bit`` in cycle i + L, with
+
+    L = 12 cycles.
+
+The main sample of a symbol is the one that the FFE cursor tap (tap 3)
+multiplies. L holds in every state, gear, pruning state and tone cell state,
+because none of them adds or removes a register on the path. It splits as
+follows, which is informative only: front end 4, FFE look-ahead of the three
+precursor taps 3, FFE 2, canceller stage 1, slicer and output register 2.
+
+Inside the block, the decision, its error and its erasure flag reach every
+adaptive loop one cycle later (cycle i + 13).
+
+Analog front-end models
+-----------------------
+
+The testbench implements these models, and the block is designed for them.
+
+PGA
+    Gain in dB = ``pga_gain`` - 12, so codes 0 to 31 span -12 dB to +19 dB in
+    1 dB steps. A code that appears on ``pga_gain`` in cycle k applies to the
+    ADC samples presented in cycle k + 4 and later (PGA latency 4 cycles).
+
+ADC
+    ``adc_data`` = clamp(round(128 · v), -128, 127), where v is the PGA output
+    in full-scale units. The value presented in cycle i is the sample taken at
+    rising edge i. The codes 127 and -128 count as clipped.
+
+PI and clock
+    Rising edge i + 1 comes 8 ns after edge i, plus the signed change of
+    ``pi_code`` between the two edges (modulo 128, in -64 to 63) times 62.5 ps.
+    A simulator can keep a uniform 8 ns clock and carry the physical edge times
+    as real numbers, because the block has a single clock.
+
+Line
+    The far-end transmitter sends MLT-3 levels -1, 0 and +1 (normalized line
+    amplitude 1) at 125 MBd with an offset of up to ±200 ppm and an amplitude
+    tolerance of ±5 %. The line transformer is a first-order high-pass with a
+    corner between 50 kHz and 200 kHz (200 kHz is the worst corner). The longest
+    run of one level that a frame can hold is 1,024 symbols.
+
+Operating states
+----------------
+
+The sequencer has six states. ``STATUS.STATE`` shows the state with the codes
+given here.
+
+======  ========  ===================================================================
+Code    State     Behaviour
+======  ========  ===================================================================
+0       IDLE      Waits for signal detect. Decisions invalid, tone cells free.
+1       AGC       The AGC steps at full rate. Equalizer and timing idle.
+2       BLIND     Preset for the cable class loaded, timing in its acquisition gear,
+                  equalizer, level and BLW adapt in the acquisition gear at every
+                  symbol on the slicer's own decisions.
+3       TRAIN     Decision-directed, acquisition gear, ``dec_valid`` high.
+4       TRACK     ``lock`` high, tracking gear. After the settle dwell the tracking
+                  decimation and the prune pass apply.
+5       MANUAL    Software-loaded taps and level, no equalizer adaptation. Timing and
+                  AGC run. ``dec_valid`` high.
+======  ========  ===================================================================
+
+``dec_valid`` is high for the symbols decided while the state is TRAIN, TRACK
+or MANUAL. The delay from a state change to the first symbol with the new
+``dec_valid`` is the same for every transition. ``dec_symbol`` and ``dec_bit``
+show the slicer output even while ``dec_valid`` is low.
+
+Transitions:
+
+===================  ================================================================
+From, to             Condition
+===================  ================================================================
+any, IDLE            ``CTRL.ENABLE`` is 0, a software restart, or signal loss. The
+                     adaptive state is re-initialized, the configuration is kept.
+IDLE, AGC            Signal detect and ``CTRL.ENABLE``.
+AGC, BLIND           The AGC has settled and ``CTRL.MANUAL`` is 0. The preset of the
+                     cable class is loaded and the timing hold starts.
+AGC, MANUAL          The AGC has settled and ``CTRL.MANUAL`` is 1.
+BLIND, TRAIN         MSE below ``MSE_HANDOVER`` for ``HANDOVER_DWELL`` symbols.
+BLIND, BLIND         ``BLIND_TIMEOUT`` symbols without handover: the next class
+                     (modulo 4) is loaded and the timing hold starts.
+BLIND, AGC           All four classes have timed out.
+TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols. The timing
+                     hold starts.
+TRACK, BLIND         Retrain: MSE above ``MSE_ALARM`` for ``ALARM_DWELL`` symbols.
+                     All taps are unpruned, decimation returns to 1, the preset is
+                     loaded and the timing hold starts.
+MANUAL, IDLE         ``CTRL.MANUAL`` cleared.
+===================  ================================================================
+
+A dwell counts consecutive symbols for which the condition holds, and the
+transition is taken at the end of the Nth such symbol. A dwell or timeout of 0
+acts as 1. The counters restart on every state entry and every preset load.
+``lock`` and the state events change in the first cycle of the new state. A
+retrain takes its class from the current gain code and starts a new round of
+four classes. The cable
+class is 0 when the settled gain code is below ``PRESET_CLASS.GAIN1``, 1 below
+``GAIN2``, 2 below ``GAIN3`` and 3 otherwise, unless ``PRESET_CLASS.FORCE``
+selects ``PRESET_CLASS.CLASS``.
+
+The update strobe marks the symbols on which coefficients may update. It comes
+on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
+TRACK. After that it comes on the first symbol and then on one symbol in
+``DECIM.DECIM`` (a value of 0 acts as 1).
+
+Front end
+---------
+
+Offset removal subtracts a slow running mean of the samples. It is frozen in
+IDLE and while the BLW estimator runs in its fast gear.
+
+The AGC works on windows of 2^``AGC_WINDOW.WINDOW`` symbols. At the end of a
+window it compares the mean of |``adc_data``| with ``AGC_TARGET`` and counts the
+clipped samples. In the AGC state it steps ``pga_gain`` by one code per window:
+down when the clip count exceeds ``AGC_CLIP.LIMIT`` or the mean exceeds the
+target by more than ``AGC_DEADBAND.ACQ``, up when the mean is below the target
+by more than ``AGC_DEADBAND.ACQ``. Windows run back to back, and the first
+one starts with the first sample after reset. The decision on a window changes
+``pga_gain`` three cycles after the window's last sample was on ``adc_data``.
+After a step, the next window starts with the first sample taken at the new
+gain, so the six samples in between are left out. The AGC has settled after
+``AGC_WINDOW.SETTLE`` consecutive windows without a step. A step that would pass
+code 0 or 31 is not taken and raises the ``AGC_LIMIT`` interrupt.
+
+From the first entry into TRACK or MANUAL until the next IDLE or AGC state, the
+AGC is in tracking behaviour. It steps only down on a clip count above the
+limit, or when the slicer level referred to the ADC leaves a band of
+±``AGC_DEADBAND.TRACK``/64 around its value at entry. Each such step is undone
+by a digital gain at a fixed front-end stage, applied from exactly the first
+sample taken at the new gain, so the equalizer and every loop downstream see no
+step. Outside tracking behaviour, and with ``CTRL.AGC_EN`` at 0 in any state,
+the AGC holds its code.
+
+Signal detect refers the window's mean magnitude to the line by the gain code,
+so that a raised gain cannot fake a signal. It asserts at the end of the first
+window in which mean · 256 · 10^(-(``pga_gain`` - 12)/20) is at least
+``SD_THRESHOLD``, and deasserts once consecutive windows below the threshold
+span at least ``SD_DWELL`` symbols. Signal loss is the deassertion in any state
+other than IDLE.
+
+Baseline wander correction subtracts an estimate from the conditioned sample
+ahead of the FFE. The estimator runs in a fast gear at every symbol in BLIND
+and during a flagged long run and its hold-off, and in a slow gear on the
+update strobe otherwise. While a run is flagged and through its hold-off, FFE,
+DFE and level updates are frozen.
+
+Equalizer and slicer
+--------------------
+
+The FFE has 16 taps with the cursor at tap 3. The DFE has 10 taps on the past
+decisions. The slicer input is
+
+    y(n) = v(n) - sum over k = 1..10 of d_k · a(n-k)
+
+where v(n) is the canceller output and a(n) the decision. The slicer decides
++1 when y > A/2, -1 when y < -A/2 and 0 otherwise, with A/2 = floor(A/2) in the
+LSB of the equalized format. The error is e(n) = y(n) - A · a(n).
+
+A pruned tap contributes exactly zero and keeps its coefficient, and pruning
+never changes the arithmetic on live taps. The cursor tap is never pruned.
+``TAP_MASK`` shows the live taps.
+
+The MSE estimate averages e²/A² with a time constant of 2^``MSE_CFG.SHIFT``
+symbols, over symbols that are not erased or guarded. It reads 0xFFFF after
+reset, in IDLE and in AGC. Against E[e²]/A² measured at the slicer over a
+window of 16 time constants, it agrees within ±0.5 dB while below 0x8000.
+
+A symbol is erased when |e| exceeds both ``ERASE_ABS`` and ``ERASE_CFG.RATIO``
+times the running RMS of e (time constant 1,024 symbols, over non-erased
+symbols). The running mean of e² starts at 0.0625 (full scale squared) after
+reset and restart, and runs in every state. Note that an ``ERASE_ABS`` below
+the normal error would erase ordinary symbols and hide them from the MSE. Every adaptive loop skips an erased symbol and the
+``ERASE_CFG.GUARD`` symbols after it.
+
+Timing recovery
+---------------
+
+The Mueller-Müller detector works on the conditioned samples before the FFE
+with the decisions:
+
+    z(n) = x(n) a(n-1) - x(n-1) a(n) - a(n) · round(beta · x(n))
+
+in full-scale units. The bias factor beta comes with every preset and can be
+written by software. A symbol is used when the decision broadcast marks it
+usable (BLIND, TRAIN, TRACK and MANUAL) and it is neither erased nor guarded.
+
+A second-order loop with a phase and a frequency register drives
+``pi_code``. For every used symbol the frequency register gains
+round(z · 2^(3 - KI)) codes per symbol and the phase register gains
+round(z · 2^(6 - KP)) codes plus the frequency, where KP and KI are the fields
+of ``TR_GAIN`` for the current gear. In every other cycle in which the loop
+runs, the frequency alone turns the phase. A positive z therefore delays the
+sampling edge. The frequency register saturates at ±1/16 code per symbol
+(about ±488 ppm) and sets ``SAT_FLAGS`` bit 6.
+
+``pi_code`` follows the phase register by one code at a time, at most once
+every ``TR_LIMIT.INTERVAL`` symbols (0 acts as 1). The phase register keeps the
+remainder, so no phase is lost. Its lead over ``pi_code`` is limited to ±8
+codes, and while it is at the limit the frequency register does not integrate
+further in that direction, so a large initial error cannot wind the loop up.
+
+A timing hold of ``TR_HOLD.LENGTH`` symbols starts on every gear change,
+preset load and prune pass. During a hold the detector is ignored and the
+frequency register keeps turning the phase. The loop runs in BLIND, TRAIN,
+TRACK and MANUAL while ``CTRL.TR_EN`` is 1, and holds phase, frequency and
+``pi_code`` otherwise. A software restart keeps the phase and the frequency.
+
+Tone cells
+----------
+
+Two tone cells sit between the FFE and the slicer. A free cell contributes
+exactly zero and reports no lock, and its frequency port keeps its last word
+(0 after reset). A cell reports lock only in its tracking gear, while its
+weight adapts, with |w|² at or above ``RFI_DET_THR``. The tone acquisition
+scan hands a frequency word k · 2^17 for bin k to the lowest-numbered free cell.
+The full rules of the cells and of the scan are given with their release.
+
+Reset
+-----
+
+``rst_n`` is synchronous and active low. Hold it low for at least 65 cycles.
+While it is low:
+
+* ``pready``, ``dec_valid``, ``lock``, ``irq`` and the tone lock ports are low,
+  and ``pslverr`` is low;
+* ``pga_gain`` holds its reset value 12 (0 dB) from the first rising edge in
+  reset;
+* ``pi_code`` walks toward 0 by one code per cycle along the shorter way, and
+  is forced to 0 after 64 cycles of reset (a shift register that fills during
+  reset), so it reads 0 once the minimum reset width has passed;
+* every register takes its reset value.
+
+Reset ends at the first rising edge at which ``rst_n`` is sampled high. From
+that edge ``pready`` is high, so an APB transfer whose setup phase is in the
+first cycle after reset completes normally. The sequencer starts in IDLE.
+
+A software restart (``CTRL.RESTART``) returns the sequencer to IDLE and
+re-initializes the adaptive state (level, MSE, BLW and offset estimates, tone
+cells, counters). It keeps every register of the APB map, the coefficients
+until the next preset load, the PI phase and the timing frequency.
+
+APB port
+--------
+
+The APB4 slave has zero wait states: ``pready`` is high whenever ``rst_n`` is
+high. Read data and the error response are valid in the access phase.
+A write takes effect at the end of its access phase. The byte strobes select
+the bytes of a write, a W1C register clears only in strobed bytes, and an
+action bit takes effect only if its byte is strobed. A write with all strobes
+low to a writable register changes nothing and completes without error. The
+``TAP_WRITE`` action sits in byte 2 (the index), and the value bytes that are
+not strobed keep the last accepted write. ``prdata`` keeps the last read data
+between reads. ``pprot`` is ignored.
+
+Error cases
+~~~~~~~~~~~
+
+=======================================================  ===============================
+Case                                                     Outcome
+=======================================================  ===============================
+Read or write of an unmapped address                     ``pslverr`` high, no change,
+                                                         read data 0
+Write to a read-only register                            ``pslverr`` high, no change
+``TAP_WRITE`` while the equalizer adapts                 ``pslverr`` high, no change
+``TAP_WRITE`` with an index above 27                     ``pslverr`` high, no change
+Write to unlisted bits of a mapped register              ignored, no error
+Read of write-only or action bits                        0
+A narrowing saturates                                    value clipped, ``SAT_FLAGS``
+                                                         bit set, ``SATURATION``
+                                                         interrupt status set
+=======================================================  ===============================
+
+The equalizer adapts, and ``TAP_WRITE`` is refused, in BLIND, TRAIN and TRACK
+unless ``CTRL.FREEZE`` is 1. ``STATUS.TAP_WRITE_OK`` shows whether a tap write
+would be accepted. The decision uses the value of that bit in the setup phase.
+
+Register map
+~~~~~~~~~~~~
+
+Access types: RW read and write, RO read only, W1C write 1 to clear, WO write
+only (reads 0), A action (a write triggers it, the bit reads 0). Offsets are byte
+addresses. Every unlisted offset is unmapped.
+
+======  =====================  ======  ================================================
+Offset  Name                   Access  Contents
+======  =====================  ======  ================================================
+0x000   ID                     RO      0x414D5101
+0x004   CTRL                   RW, A   control bits, restart
+0x010   STATUS                 RO      state and flags
+0x014   MSE                    RO      [15:0] MSE estimate, as the ``mse`` port
+0x018   GAIN_PHASE             RO      [4:0] ``pga_gain``, [14:8] ``pi_code``
+0x01C   LEVEL                  RO      [12:0] level A
+0x020   TAP_MASK               RO      [25:0] live taps, FFE 0..15 then DFE 1..10
+0x024   TONE_STATUS            RO      tone cell and scan flags
+0x028   TONE0_FREQ             RO      [23:0] frequency word of cell 0
+0x02C   TONE1_FREQ             RO      [23:0] frequency word of cell 1
+0x030   SAT_FLAGS              W1C     [8:0] sticky saturation flags
+0x034   IRQ_STATUS             W1C     [9:0] interrupt status
+0x038   IRQ_ENABLE             RW      [9:0] interrupt enables
+0x03C   BETA                   RO      [9:0] timing bias factor in use
+0x040   TAP_WRITE              RW, A   software tap write
+0x080   SHADOW_CTRL            A       [0] CAPTURE
+0x084   SHADOW_LEVEL           RO      [12:0] captured level
+0x088   SHADOW_MSE             RO      [15:0] captured MSE
+0x08C   SHADOW_TONE0_FREQ      RO      [23:0] captured frequency of cell 0
+0x090   SHADOW_TONE0_W         RO      [15:0] real, [31:16] imaginary weight of cell 0
+0x094   SHADOW_TONE1_FREQ      RO      [23:0] captured frequency of cell 1
+0x098   SHADOW_TONE1_W         RO      [15:0] real, [31:16] imaginary weight of cell 1
+0x0C0   SHADOW_FFE[0..15]      RO      FFE tap k at 0x0C0 + 4k, sign-extended
+0x100   SHADOW_DFE[1..10]      RO      DFE tap k at 0x100 + 4(k-1), sign-extended
+0x200   MU_FFE                 RW      FFE step shifts
+0x204   MU_DFE                 RW      DFE step shifts
+0x208   MU_LEVEL               RW      level step shifts
+0x20C   MU_BLW                 RW      BLW step shifts
+0x210   MU_RFI                 RW      tone weight steps and leak
+0x214   TR_GAIN                RW      timing loop gains
+0x218   RFI_PLL                RW      tone PLL gains
+0x21C   DECIM                  RW      [7:0] tracking decimation
+0x220   TR_LIMIT               RW      [7:0] PI step interval in symbols
+0x224   TR_HOLD                RW      [15:0] timing hold length in symbols
+0x228   OFFSET_CFG             RW      [4:0] offset removal step shift
+0x240   MSE_HANDOVER           RW      [15:0] BLIND to TRAIN threshold
+0x244   MSE_LOCK               RW      [15:0] TRAIN to TRACK threshold
+0x248   MSE_ALARM              RW      [15:0] retrain threshold
+0x24C   MSE_CFG                RW      [3:0] MSE time constant shift
+0x250   HANDOVER_DWELL         RW      [19:0] symbols
+0x254   LOCK_DWELL             RW      [19:0] symbols
+0x258   ALARM_DWELL            RW      [19:0] symbols
+0x25C   BLIND_TIMEOUT          RW      [19:0] symbols
+0x260   SETTLE_DWELL           RW      [19:0] symbols
+0x264   PRUNE_THR              RW      [12:0] prune threshold
+0x268   PRUNE_GUARD            RW      prune guard margin and threshold step
+0x26C   PRUNE_WINDOW           RW      [19:0] check window in symbols
+0x270   PRUNE_BACKOFF          RW      [19:0] retry back-off in symbols
+0x274   PRESET_CLASS           RW      cable class selection
+0x278   ACTIVITY               RW      decision activity check
+0x280   AGC_TARGET             RW      [7:0] target mean magnitude in ADC codes
+0x284   AGC_DEADBAND           RW      AGC dead bands
+0x288   AGC_WINDOW             RW      AGC window and settle count
+0x28C   AGC_CLIP               RW      [7:0] clip count limit per window
+0x290   SD_THRESHOLD           RW      [15:0] signal detect threshold
+0x294   SD_DWELL               RW      [15:0] signal loss dwell in symbols
+0x2A0   ERASE_ABS              RW      [12:0] absolute erasure threshold, EQ LSB
+0x2A4   ERASE_CFG              RW      erasure ratio and guard
+0x2AC   RUN_CFG                RW      run detector threshold and window
+0x2B0   RUN_HOLDOFF            RW      [15:0] run hold-off in symbols
+0x2C0   RFI_DET_THR            RW      [15:0] tone detection threshold on |w|²
+0x2C4   RFI_REL_THR            RW      [15:0] tone release threshold on |w|²
+0x2C8   RFI_REL_DWELL          RW      [15:0] release dwell in symbols
+0x2CC   RFI_PULLIN_TIMEOUT     RW      [19:0] pull-in timeout in symbols
+0x2D0   RFI_DUP_DIST           RW      [15:0] duplicate distance, frequency LSB
+0x2D4   RFI_DUP_DWELL          RW      [15:0] duplicate dwell in symbols
+0x2D8   RFI_PHASE_THR          RW      [11:0] phase error limit for lock
+0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
+0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
+0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
+======  =====================  ======  ================================================
+
+Fields
+~~~~~~
+
+Bits not listed read 0 and ignore writes.
+
+================  ======  ===============  =======  ====================================
+Register          Bits    Field            Reset    Meaning
+================  ======  ===============  =======  ====================================
+CTRL              0       ENABLE           1        0 holds the sequencer in IDLE
+CTRL              1       MANUAL           0        fixed taps: AGC leads to MANUAL
+CTRL              2       FREEZE           0        stops FFE, DFE and level updates
+CTRL              3       ACQ_EN           1        tone acquisition scan enable
+CTRL              4       RFI_EN           1        tone cells enable
+CTRL              5       PRUNE_EN         1        prune pass enable
+CTRL              6       BLW_EN           1        BLW estimator enable
+CTRL              7       TR_EN            1        timing loop enable
+CTRL              8       AGC_EN           1        AGC enable, 0 holds ``pga_gain``
+CTRL              16      RESTART          0        A: software restart
+STATUS            2:0     STATE            0        sequencer state
+STATUS            4       LOCK             0        as the ``lock`` port
+STATUS            5       SIGNAL_DETECT    0        signal detect
+STATUS            6       DEC_VALID        0        decisions valid in this state
+STATUS            7       GEAR             0        0 acquisition, 1 tracking
+STATUS            9:8     CABLE_CLASS      0        class of the last preset load
+STATUS            10      RUN_FLAG         0        long run flagged or in hold-off
+STATUS            11      TIMING_HOLD      0        timing hold active
+STATUS            12      BLW_FAST         0        BLW estimator in its fast gear
+STATUS            13      TAP_WRITE_OK     1        a tap write would be accepted
+TONE_STATUS       0       TONE0_LOCK       0        cell 0 reports lock
+TONE_STATUS       1       TONE0_BUSY       0        cell 0 is not free
+TONE_STATUS       2       TONE0_TRACK      0        cell 0 in its tracking gear
+TONE_STATUS       8       TONE1_LOCK       0        cell 1 reports lock
+TONE_STATUS       9       TONE1_BUSY       0        cell 1 is not free
+TONE_STATUS       10      TONE1_TRACK      0        cell 1 in its tracking gear
+TONE_STATUS       16      ACQ_BUSY         0        acquisition scan running
+TAP_WRITE         20:16   INDEX            0        0-15 FFE tap, 16-25 DFE tap 1-10,
+                                                    26 level A, 27 beta
+TAP_WRITE         13:0    VALUE            0        value in the target's format, low
+                                                    bits used for narrower targets
+MU_FFE            4:0     ACQ              9        step shift, acquisition gear
+MU_FFE            12:8    TRACK            13       step shift, tracking gear
+MU_DFE            4:0     ACQ              9
+MU_DFE            12:8    TRACK            13
+MU_LEVEL          4:0     ACQ              9
+MU_LEVEL          12:8    TRACK            13
+MU_BLW            4:0     FAST             6
+MU_BLW            12:8    SLOW             12
+MU_RFI            4:0     W_PULLIN         5        weight step shift, pull-in gear
+MU_RFI            12:8    W_TRACK          8        weight step shift, tracking gear
+MU_RFI            20:16   LEAK             16       weight leak shift
+TR_GAIN           4:0     KP_ACQ           6        proportional shift, acquisition
+TR_GAIN           12:8    KI_ACQ           14       integral shift, acquisition
+TR_GAIN           20:16   KP_TRACK         9        proportional shift, tracking
+TR_GAIN           28:24   KI_TRACK         19       integral shift, tracking
+RFI_PLL           4:0     KP_PULLIN        6
+RFI_PLL           12:8    KI_PULLIN        13
+RFI_PLL           20:16   KP_TRACK         8
+RFI_PLL           28:24   KI_TRACK         16
+DECIM             7:0     DECIM            16       tracking decimation
+TR_LIMIT          7:0     INTERVAL         16       symbols between PI steps
+TR_HOLD           15:0    LENGTH           28       hold length, L + 16
+OFFSET_CFG        4:0     SHIFT            16       offset removal step shift
+MSE_HANDOVER      15:0    THRESHOLD        6554     -16 dB
+MSE_LOCK          15:0    THRESHOLD        2621     -20 dB
+MSE_ALARM         15:0    THRESHOLD        8250     -15 dB
+MSE_CFG           3:0     SHIFT            8        256-symbol time constant
+HANDOVER_DWELL    19:0    DWELL            4096
+LOCK_DWELL        19:0    DWELL            8192
+ALARM_DWELL       19:0    DWELL            65536
+BLIND_TIMEOUT     19:0    TIMEOUT          49152
+SETTLE_DWELL      19:0    DWELL            32768
+PRUNE_THR         12:0    THRESHOLD        24       in FFE coefficient LSB (2^-11)
+PRUNE_GUARD       15:0    GUARD            262      MSE rise that fails a pass
+PRUNE_GUARD       19:16   STEP             1        threshold lowered by thr >> STEP
+PRUNE_WINDOW      19:0    WINDOW           65536
+PRUNE_BACKOFF     19:0    BACKOFF          131072
+PRESET_CLASS      4:0     GAIN1            8        class boundaries on the gain code
+PRESET_CLASS      12:8    GAIN2            10
+PRESET_CLASS      20:16   GAIN3            12
+PRESET_CLASS      24      FORCE            0        use CLASS instead of the gain code
+PRESET_CLASS      29:28   CLASS            0
+ACTIVITY          15:0    DWELL            2048     window for the +-1 decision density
+ACTIVITY          23:16   MINIMUM          64       minimum +-1 decisions per window
+AGC_TARGET        7:0     TARGET           32       mean |adc| target in codes
+AGC_DEADBAND      7:0     ACQ              3        in codes
+AGC_DEADBAND      15:8    TRACK            10       in 1/64 of the level at entry
+AGC_WINDOW        3:0     WINDOW           8        window of 2^WINDOW symbols
+AGC_WINDOW        7:4     SETTLE           4        windows without a step
+AGC_CLIP          7:0     LIMIT            4        clipped samples per window
+SD_THRESHOLD      15:0    THRESHOLD        1024     line-referred mean, 1/256 code
+SD_DWELL          15:0    DWELL            1024     symbols
+ERASE_ABS         12:0    THRESHOLD        512      0.5 full scale
+ERASE_CFG         3:0     RATIO            6        multiple of the running RMS
+ERASE_CFG         15:8    GUARD            8        symbols after an erasure
+RUN_CFG           7:0     THRESHOLD        160      |running mean| in 1/256
+RUN_CFG           11:8    SHIFT            6        running mean over 2^SHIFT symbols
+RUN_HOLDOFF       15:0    HOLDOFF          512      symbols
+RFI_DET_THR       15:0    THRESHOLD        64
+RFI_REL_THR       15:0    THRESHOLD        32
+RFI_REL_DWELL     15:0    DWELL            2048
+RFI_PULLIN_TIMEOUT 19:0   TIMEOUT          32768
+RFI_DUP_DIST      15:0    DISTANCE         512
+RFI_DUP_DWELL     15:0    DWELL            4096
+RFI_PHASE_THR     11:0    THRESHOLD        256
+ACQ_CFG           2:0     AVERAGE          1        scans averaged, 2^AVERAGE
+ACQ_CFG           7:4     FLOOR_RATIO      4        peak over floor, as a shift
+ACQ_DET_THR       23:0    THRESHOLD        65536
+ACQ_REST          15:0    REST             1024     symbols between scans
+================  ======  ===============  =======  ====================================
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. The
+``SATURATION`` bit is set in every cycle with a saturation, not only when a
+``SAT_FLAGS`` bit first becomes set. An event in the
+same cycle as the clear of its bit wins, so the bit stays set. ``irq`` is high
+one cycle after any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+===  ==============  =====================================================
+Bit  Name            Event
+===  ==============  =====================================================
+0    LOCK_GAINED     entry into TRACK
+1    LOCK_LOST       exit from TRACK
+2    SIGNAL_LOST     signal loss sends a state other than IDLE to IDLE
+3    RETRAIN         TRACK to BLIND on the MSE alarm
+4    TONE0_ACQUIRED  cell 0 starts to report lock
+5    TONE0_LOST      cell 0 stops reporting lock
+6    TONE1_ACQUIRED  cell 1 starts to report lock
+7    TONE1_LOST      cell 1 stops reporting lock
+8    SATURATION      any narrowing saturates
+9    AGC_LIMIT       the AGC wants to step past code 0 or 31
+===  ==============  =====================================================
+
+``SAT_FLAGS`` holds one sticky bit per group: 0 front end, 1 FFE output,
+2 FFE coefficients, 3 canceller, 4 slicer and error, 5 DFE coefficients and
+level, 6 timing frequency, 7 BLW estimate, 8 tone acquisition.
+
+Software tap write
+~~~~~~~~~~~~~~~~~~
+
+A write to ``TAP_WRITE`` loads one coefficient, the level or beta. It is
+accepted in IDLE, AGC and MANUAL, and in any state while ``CTRL.FREEZE`` is 1.
+The register takes the value at the end of the access phase, and it is read
+back from the next cycle (W). The slicer uses a new level from the decision
+made in cycle W, DFE taps 1 and 2 from cycle W + 1 and DFE taps 3 to 10 from
+cycle W + 2, because the DFE sums its far taps ahead. An FFE tap acts on the
+products formed from cycle W. A later preset load overwrites the value.
+Reading ``TAP_WRITE`` returns the last accepted write.
+
+Shadow capture
+~~~~~~~~~~~~~~
+
+Writing 1 to ``SHADOW_CTRL.CAPTURE`` copies all 26 taps, both cells'
+frequency and weight, the level and the MSE into the shadow registers at the
+end of the access phase, in one cycle. The shadow registers hold the values from
+before any update that lands at the same edge. They keep them until the next
+capture, and read 0 after reset.
+
+Requests that meet
+------------------
+
+Where two requests meet on one resource in the same cycle, the outcome is:
+
+=================================================  ==========================================
+Requests                                           Outcome
+=================================================  ==========================================
+Shadow capture and a coefficient update            capture takes the value before the update
+Preset load and an update strobe                   load wins, the update and every update
+                                                   still in flight are dropped
+Preset load and a software tap write               load wins, the write is lost
+Prune pass and an update of the same tap           prune wins
+Tone handover and a cell release                   only a cell free at the start of the cycle
+                                                   can take the handover
+Interrupt clear and a new event on the same bit    event wins, the bit stays set
+Software restart and an APB write                  the write completes
+Software restart and signal loss                   IDLE, one ``SIGNAL_LOST`` event
+Freeze and an update in flight                     the update is dropped
+=================================================  ==========================================
