@@ -1,0 +1,192 @@
+// DFE checker
+
+module amq_dfe_checker
+  import amq_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input eq_t                         eq_data,
+    input logic                        dec_enable,
+    input state_e                      state,
+    input logic                        init,
+    input logic      [   DFE_TAPS-1:0] live_dfe,
+    input level_t                      level,
+    input logic      [            7:0] erase_guard,
+    input logic                        dec_valid,
+    input logic      [            1:0] dec_symbol,
+    input logic                        dec_bit,
+    input logic      [      MSE_W-1:0] mse,
+    input logic                        bcast_valid,
+    input symbol_t                     bcast_symbol,
+    input eq_t                         bcast_slicer_in,
+    input eq_t                         bcast_error,
+    input logic                        bcast_erase,
+    input logic                        bcast_adapt_ok,
+    input level_t                      bcast_level,
+    input logic                        burst,
+    input logic                        preset_load,
+    input logic      [    CLASS_W-1:0] preset_class,
+    input logic                        tap_write,
+    input logic      [TAP_INDEX_W-1:0] tap_index,
+    input logic      [    LEVEL_W-1:0] tap_data,
+    input dfe_coef_t                   coef           [DFE_TAPS]
+);
+
+  localparam int AGE_W = 3;
+
+  logic    [AGE_W-1:0] age;
+  logic                dfe_dead;
+  symbol_t             expected_symbol;
+  eq_t                 expected_error;
+
+  // Count cycles since reset, saturating
+  always_ff @(posedge clk) begin
+    if (!rst_n) age <= '0;
+    else if (age != '1) age <= age + 1'b1;
+  end
+
+  assign dfe_dead = live_dfe == '0;
+
+  // Recompute the slicer and the error from the broadcast
+  always_comb begin
+    logic signed [EQ_W+2:0] half;
+    logic signed [EQ_W+2:0] difference;
+    half = (EQ_W + 3)'(bcast_level >> 1);
+    if ((EQ_W + 3)'(bcast_slicer_in) > half) expected_symbol = SYM_POS;
+    else if ((EQ_W + 3)'(bcast_slicer_in) < -half) expected_symbol = SYM_NEG;
+    else expected_symbol = SYM_ZERO;
+    difference = (EQ_W + 3)'(bcast_slicer_in) -
+        (EQ_W + 3)'(bcast_symbol) * $signed((EQ_W + 3)'(bcast_level));
+    if (difference > (EQ_W + 3)'(2 ** (EQ_W - 1) - 1)) expected_error = eq_t'(2 ** (EQ_W - 1) - 1);
+    else if (difference < -(EQ_W + 3)'(2 ** (EQ_W - 1))) expected_error = eq_t'(-(2 ** (EQ_W - 1)));
+    else expected_error = eq_t'(difference);
+  end
+
+  // Legal ternary symbols
+  a_symbol_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_symbol != 2'b10 && bcast_symbol != 2'b10);
+
+  // MLT-3 decode against the previous symbol
+  a_mlt3_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_bit == (dec_symbol != $past(
+      dec_symbol
+  )));
+
+  // Valid follows the decision enable of the slicer cycle
+  a_valid_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 3 |-> dec_valid == $past(
+      dec_enable, 2
+  ));
+
+  // Broadcast repeats the ports one cycle later, usable wherever they are valid
+  a_broadcast_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 |-> bcast_symbol == symbol_t'($past(
+      dec_symbol
+  )));
+
+  a_broadcast_usable :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 && $past(dec_valid) |-> bcast_valid);
+
+  // Broadcast symbol, error and level are consistent
+  a_slicer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_symbol == expected_symbol);
+
+  a_error_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_error == expected_error);
+
+  a_level_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 4 |-> bcast_level == $past(level, 3));
+
+  // Erasure, guard and burst
+  a_erase_not_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_erase |-> !bcast_adapt_ok);
+
+  a_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) burst == !bcast_adapt_ok);
+
+  a_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bcast_erase && erase_guard != '0 |=> !bcast_adapt_ok);
+
+  // MSE reads the top value after init and in IDLE and AGC
+  a_mse_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init || state == ST_IDLE || state == ST_AGC |=> mse == '1);
+
+  // With every DFE tap dead the slicer input is the canceller output
+  a_dead_taps :
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 6 && $past(
+      dfe_dead, 4
+  ) && $past(
+      dfe_dead, 5
+  ) |-> bcast_slicer_in == $past(
+      eq_data, 3
+  ));
+
+  // Coefficient bank priorities
+  // Keep the write decode inside the property, because Verilator mis-samples a
+  // net declared in the generate block when it forms an antecedent.
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_tap
+    a_preset_loads :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        preset_load |=> coef[k] == amq_preset_pkg::PRESET_DFE[$past(
+        preset_class
+    )][k]);
+
+    a_write_lands :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !preset_load && tap_write && tap_index == TAP_INDEX_W'(TAP_DFE_BASE + k)
+        |=> coef[k] == dfe_coef_t'($past(
+        tap_data[DFE_W-1:0]
+    )));
+  end
+
+  a_level_preset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      preset_load |=> level == amq_preset_pkg::PRESET_LEVEL[$past(
+      preset_class
+  )]);
+
+  a_level_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !preset_load && tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL)
+      |=> level == $past(
+      tap_data[LEVEL_W-1:0]
+  ));
+
+  a_level_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      init && !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL))
+      |=> level == level_t'(1 << (LEVEL_FRAC - 1)));
+
+endmodule
+
+bind amq_dfe amq_dfe_checker u_dfe_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .eq_data        (eq_in.data),
+    .dec_enable     (ctrl.dec_enable),
+    .state          (ctrl.state),
+    .init           (ctrl.init),
+    .live_dfe       (ctrl.live_mask[TAP_DFE_BASE+:DFE_TAPS]),
+    .level          (level),
+    .erase_guard    (regbus.cfg.erase_guard),
+    .dec_valid      (dec_valid),
+    .dec_symbol     (dec_symbol),
+    .dec_bit        (dec_bit),
+    .mse            (mse),
+    .bcast_valid    (dec.valid),
+    .bcast_symbol   (dec.symbol),
+    .bcast_slicer_in(dec.slicer_in),
+    .bcast_error    (dec.error),
+    .bcast_erase    (dec.erase),
+    .bcast_adapt_ok (dec.adapt_ok),
+    .bcast_level    (dec.level),
+    .burst          (ctrl.burst),
+    .preset_load    (ctrl.preset_load),
+    .preset_class   (ctrl.preset_class),
+    .tap_write      (regbus.tap_write),
+    .tap_index      (regbus.tap_index),
+    .tap_data       (regbus.tap_data[LEVEL_W-1:0]),
+    .coef           (coef)
+);
