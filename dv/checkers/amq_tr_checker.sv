@@ -1,0 +1,139 @@
+// Timing recovery checker
+
+module amq_tr_checker
+  import amq_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          tr_en,
+    input logic                          tr_run,
+    input logic        [            7:0] interval,
+    input logic                          hold_start,
+    input logic        [           15:0] hold_len,
+    input logic                          hold,
+    input logic                          preset_load,
+    input logic        [    CLASS_W-1:0] preset_class,
+    input logic                          tap_write,
+    input logic        [TAP_INDEX_W-1:0] tap_index,
+    input logic        [     BETA_W-1:0] beta_data,
+    input logic        [     BETA_W-1:0] beta,
+    input logic        [       PI_W-1:0] pi_code,
+    input logic        [       PI_W-1:0] regbus_pi_code,
+    input logic signed [  TR_FREQ_W-1:0] frequency
+);
+
+  localparam logic signed [TR_FREQ_W-1:0] FREQ_BOUND = TR_FREQ_W'(1) <<< (TR_FREQ_FRAC - 4);
+
+  logic              running;
+  logic              started;
+  logic              rst_n_last;
+  logic [  PI_W-1:0] code_last;
+  logic [  PI_W-1:0] code_change;
+  logic              code_known;
+  logic              code_step_legal;
+  logic [       7:0] interval_last;
+  logic [       7:0] since_change;
+  logic              gap_legal;
+  logic [      15:0] hold_remaining;
+  logic              beta_write;
+  logic [BETA_W-1:0] beta_expected;
+
+  assign running    = tr_en && tr_run;
+  assign beta_write = tap_write && tap_index == TAP_INDEX_W'(TAP_BETA);
+
+  // Keep last cycle's values from the first edge on, reset or not
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    started       <= 1'b1;
+    rst_n_last    <= rst_n;
+    code_last     <= pi_code;
+    interval_last <= interval;
+  end
+
+  assign code_change = pi_code - code_last;
+  assign code_known = started && !$isunknown(code_last) && !$isunknown(pi_code);
+  assign code_step_legal = code_change inside {PI_W'(0), PI_W'(1), {PI_W{1'b1}}};
+
+  // Count cycles since pi_code last moved outside reset
+  always @(posedge clk) begin
+    if (!rst_n) since_change <= '0;
+    else if (code_change != '0) since_change <= '0;
+    else if (since_change != '1) since_change <= since_change + 1'b1;
+  end
+
+  assign gap_legal = 9'(since_change) + 9'd1 >= 9'(interval_last);
+
+  // Follow the hold length independently
+  always @(posedge clk) begin
+    if (!rst_n) hold_remaining <= '0;
+    else if (hold_start) hold_remaining <= hold_len;
+    else if (hold_remaining != '0) hold_remaining <= hold_remaining - 1'b1;
+  end
+
+  // Predict beta: preset first, then a software write, else kept
+  always @(posedge clk) begin
+    if (preset_load) beta_expected <= amq_preset_pkg::PRESET_BETA[preset_class];
+    else if (beta_write) beta_expected <= beta_data;
+    else beta_expected <= beta;
+  end
+
+  // One code per cycle at most, modulo 128, reset included
+  a_pi_single_step :
+  assert property (@(posedge clk) code_known |-> code_step_legal);
+
+  // Code 0 once the minimum reset width has passed
+  a_pi_zero_after_reset :
+  assert property (@(posedge clk) !rst_n [* RESET_MIN_CYCLES] |=> pi_code == '0);
+
+  // Steps at least the interval apart
+  a_pi_interval :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n_last && code_change != '0 |-> gap_legal);
+
+  // Code and frequency freeze while the loop is off
+  a_pi_holds_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |=> $stable(pi_code));
+
+  a_frequency_holds_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !running |=> $stable(frequency));
+
+  // The hold ignores the detector, so the frequency stands still
+  a_frequency_holds_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=> $stable(frequency));
+
+  a_frequency_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frequency <= FREQ_BOUND && frequency >= -FREQ_BOUND);
+
+  // Hold status follows its start pulse and length
+  a_hold_status :
+  assert property (@(posedge clk) disable iff (!rst_n) hold == (hold_remaining != '0));
+
+  a_beta :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n_last |-> beta == beta_expected);
+
+  a_regbus_code :
+  assert property (@(posedge clk) disable iff (!rst_n) regbus_pi_code == pi_code);
+
+endmodule
+
+bind amq_tr amq_tr_checker u_tr_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tr_en         (regbus.cfg.tr_en),
+    .tr_run        (ctrl.tr_run),
+    .interval      (regbus.cfg.tr_interval),
+    .hold_start    (ctrl.tr_hold_start),
+    .hold_len      (regbus.cfg.tr_hold_len),
+    .hold          (regbus.tr_hold),
+    .preset_load   (ctrl.preset_load),
+    .preset_class  (ctrl.preset_class),
+    .tap_write     (regbus.tap_write),
+    .tap_index     (regbus.tap_index),
+    .beta_data     (regbus.tap_data[BETA_W-1:0]),
+    .beta          (regbus.beta),
+    .pi_code       (pi_code),
+    .regbus_pi_code(regbus.pi_code),
+    .frequency     (u_loop.frequency)
+);

@@ -1,0 +1,112 @@
+// Timing phase detector
+
+module amq_tr_detector
+  import amq_pkg::*;
+#(
+    parameter int Z_W    = 16,
+    parameter int Z_FRAC = 11
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     enable,
+    input  sample_t                  x,
+    input  logic                     dec_valid,
+    input  symbol_t                  dec_symbol,
+    input  logic                     dec_adapt_ok,
+    input  logic        [BETA_W-1:0] beta,
+    output logic signed [   Z_W-1:0] z,
+    output logic                     z_valid
+);
+
+  // The broadcast of symbol m arrives ERROR_DELAY cycles after x(m). The ring
+  // delays x by one cycle less, and the register behind it makes up the rest.
+  localparam int RING_DEPTH = ERROR_DELAY - 1;
+  localparam int POINTER_W = $clog2(RING_DEPTH);
+  localparam int X_ALIGN = Z_FRAC - SAMPLE_FRAC;
+  localparam int PRODUCT_W = BETA_W + 1 + SAMPLE_W;
+  localparam int PRODUCT_SHIFT = BETA_FRAC + SAMPLE_FRAC - Z_FRAC;
+  localparam int BIAS_W = PRODUCT_W - PRODUCT_SHIFT;
+  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (PRODUCT_SHIFT - 1);
+
+  sample_t                     ring            [RING_DEPTH];
+  logic        [POINTER_W-1:0] pointer;
+  sample_t                     x_aligned;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [PRODUCT_W-1:0] product_rounded;
+
+  sample_t                     x_main;
+  sample_t                     x_last;
+  logic signed [   BIAS_W-1:0] bias;
+  symbol_t                     symbol_last;
+
+  logic signed [      Z_W-1:0] main_term;
+  logic signed [      Z_W-1:0] last_term;
+  logic signed [      Z_W-1:0] bias_term;
+  logic signed [      Z_W-1:0] z_sum;
+  logic                        use_symbol;
+
+  // Write one ring entry per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) pointer <= '0;
+    else if (pointer == POINTER_W'(RING_DEPTH - 1)) pointer <= '0;
+    else pointer <= pointer + 1'b1;
+  end
+
+  for (genvar k = 0; k < RING_DEPTH; k++) begin : g_ring
+    always_ff @(posedge clk) begin
+      if (pointer == POINTER_W'(k)) ring[k] <= x;
+    end
+  end
+
+  // Read the oldest entry before it is overwritten
+  assign x_aligned = ring[pointer];
+
+  // Scale x(m) by beta, round to the detector grid
+  assign product = $signed({1'b0, beta}) * x_aligned;
+  assign product_rounded = product + ROUND_HALF;
+
+  always_ff @(posedge clk) begin
+    x_main      <= x_aligned;
+    x_last      <= x_main;
+    bias        <= BIAS_W'(product_rounded >>> PRODUCT_SHIFT);
+    symbol_last <= dec_symbol;
+  end
+
+  // Form the three terms, each a sign choice on a ternary symbol
+  always_comb begin
+    case (symbol_last)
+      SYM_POS: main_term = Z_W'($signed(x_main)) <<< X_ALIGN;
+      SYM_NEG: main_term = -(Z_W'($signed(x_main)) <<< X_ALIGN);
+      default: main_term = '0;
+    endcase
+
+    case (dec_symbol)
+      SYM_POS: begin
+        last_term = Z_W'($signed(x_last)) <<< X_ALIGN;
+        bias_term = bias;
+      end
+      SYM_NEG: begin
+        last_term = -(Z_W'($signed(x_last)) <<< X_ALIGN);
+        bias_term = -bias;
+      end
+      default: begin
+        last_term = '0;
+        bias_term = '0;
+      end
+    endcase
+  end
+
+  // The sum stays below 16 in magnitude, so s4.11 holds it without clipping
+  assign z_sum = main_term - last_term - bias_term;
+  assign use_symbol = enable && dec_valid && dec_adapt_ok;
+
+  always_ff @(posedge clk) begin
+    if (use_symbol) z <= z_sum;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) z_valid <= 1'b0;
+    else z_valid <= use_symbol;
+  end
+
+endmodule
