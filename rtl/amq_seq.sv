@@ -1,0 +1,326 @@
+// Startup and gear sequencer
+
+module amq_seq
+  import amq_pkg::*;
+(
+    input  logic           clk,
+    input  logic           rst_n,
+           amq_ctrl_if.seq ctrl,
+           amq_reg_if.seq  regbus,
+    output logic           lock
+);
+
+  state_e               state;
+  state_e               state_next;
+  logic                 state_change;
+  logic                 enter_idle;
+  logic                 leave_track;
+  logic                 enter_track;
+  logic                 signal_lost;
+  logic                 idle_request;
+
+  logic                 load_preset;
+  logic                 start_round;
+  logic   [CLASS_W-1:0] gain_class;
+  logic   [CLASS_W-1:0] class_next;
+  logic   [CLASS_W-1:0] next_retry_class;
+  logic   [CLASS_W-1:0] cable_class;
+  logic   [CLASS_W-1:0] first_class;
+  logic                 classes_exhausted;
+
+  logic                 restart_counters;
+  logic                 dwell_condition;
+  logic   [DWELL_W-1:0] dwell_limit;
+  logic   [DWELL_W-1:0] dwell_count;
+  logic   [DWELL_W-1:0] dwell_count_plus;
+  logic   [DWELL_W-1:0] dwell_count_next;
+  logic                 dwell_count_enable;
+  logic                 dwell_done;
+
+  logic   [DWELL_W-1:0] symbols_in_state;
+  logic   [DWELL_W-1:0] symbols_in_state_plus;
+  logic                 symbols_in_state_enable;
+  logic                 blind_timeout_hit;
+  logic                 settled;
+
+  logic   [        7:0] decimation_count;
+  logic   [        8:0] decimation_count_plus;
+  logic                 decimation_wrap;
+  logic                 decimation_enable;
+  logic                 strobe;
+
+  logic                 adapting_state;
+  logic                 adapt_allowed;
+  logic                 agc_track;
+  logic                 retrain_pulse;
+
+  // Inputs kept for the prune policy
+  logic                 unused_inputs;
+
+  assign unused_inputs = ^{ctrl.agc_step, ctrl.blw_fast, ctrl.burst};
+
+  // Return to IDLE
+  assign signal_lost = (state != ST_IDLE) && !ctrl.signal_detect;
+  assign idle_request = !regbus.cfg.enable || regbus.restart || signal_lost ||
+      ((state == ST_MANUAL) && !regbus.cfg.manual);
+
+  // A restart while already in IDLE counts as a new entry, so the adaptive
+  // state is initialized again.
+  assign enter_idle = idle_request && ((state != ST_IDLE) || regbus.restart);
+
+  // Pick the cable class from the settled gain
+  always_comb begin
+    if (regbus.cfg.class_force) begin
+      gain_class = regbus.cfg.class_forced;
+    end else if (regbus.pga_gain < regbus.cfg.class_gain1) begin
+      gain_class = CLASS_W'(0);
+    end else if (regbus.pga_gain < regbus.cfg.class_gain2) begin
+      gain_class = CLASS_W'(1);
+    end else if (regbus.pga_gain < regbus.cfg.class_gain3) begin
+      gain_class = CLASS_W'(2);
+    end else begin
+      gain_class = CLASS_W'(3);
+    end
+  end
+
+  // Step to the next class after a timeout. The class index wraps modulo
+  // CLASSES on purpose.
+  assign next_retry_class  = cable_class + CLASS_W'(1);
+  assign classes_exhausted = (next_retry_class == first_class);
+
+  // Compare the MSE against the dwell threshold of the state
+  always_comb begin
+    case (state)
+      ST_BLIND: begin
+        dwell_condition = regbus.mse < regbus.cfg.mse_handover;
+        dwell_limit = regbus.cfg.handover_dwell;
+      end
+      ST_TRAIN: begin
+        dwell_condition = regbus.mse < regbus.cfg.mse_lock;
+        dwell_limit = regbus.cfg.lock_dwell;
+      end
+      ST_TRACK: begin
+        dwell_condition = regbus.mse > regbus.cfg.mse_alarm;
+        dwell_limit = regbus.cfg.alarm_dwell;
+      end
+      default: begin
+        dwell_condition = 1'b0;
+        dwell_limit = '0;
+      end
+    endcase
+  end
+
+  // Count with saturation, a limit of 0 acts as 1
+  assign dwell_count_plus = (&dwell_count) ? dwell_count : dwell_count + DWELL_W'(1);
+  assign dwell_done = dwell_condition && (dwell_count_plus >= dwell_limit);
+
+  assign symbols_in_state_plus = (&symbols_in_state) ? symbols_in_state :
+      symbols_in_state + DWELL_W'(1);
+  assign blind_timeout_hit = (state == ST_BLIND) &&
+      (symbols_in_state_plus >= regbus.cfg.blind_timeout);
+  assign settled = symbols_in_state >= regbus.cfg.settle_dwell;
+
+  // Next state
+  always_comb begin
+    state_next  = state;
+    load_preset = 1'b0;
+    start_round = 1'b0;
+    class_next  = cable_class;
+
+    if (idle_request) begin
+      state_next = ST_IDLE;
+    end else begin
+      case (state)
+        ST_IDLE: begin
+          if (ctrl.signal_detect) begin
+            state_next = ST_AGC;
+          end
+        end
+
+        ST_AGC: begin
+          if (ctrl.agc_settled) begin
+            if (regbus.cfg.manual) begin
+              state_next = ST_MANUAL;
+            end else begin
+              state_next  = ST_BLIND;
+              load_preset = 1'b1;
+              start_round = 1'b1;
+              class_next  = gain_class;
+            end
+          end
+        end
+
+        ST_BLIND: begin
+          if (dwell_done) begin
+            state_next = ST_TRAIN;
+          end else if (blind_timeout_hit) begin
+            if (classes_exhausted) begin
+              state_next = ST_AGC;
+            end else begin
+              load_preset = 1'b1;
+              class_next  = next_retry_class;
+            end
+          end
+        end
+
+        ST_TRAIN: begin
+          if (dwell_done) begin
+            state_next = ST_TRACK;
+          end
+        end
+
+        ST_TRACK: begin
+          if (dwell_done) begin
+            state_next  = ST_BLIND;
+            load_preset = 1'b1;
+            start_round = 1'b1;
+            class_next  = gain_class;
+          end
+        end
+
+        // Leave MANUAL only through IDLE
+        ST_MANUAL: begin
+        end
+
+        default: begin
+          state_next = ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign state_change = state_next != state;
+  assign enter_track = (state_next == ST_TRACK) && (state != ST_TRACK);
+  assign leave_track = (state == ST_TRACK) && (state_next != ST_TRACK);
+
+  // Clear the dwell and state counters on every state entry and preset load
+  assign restart_counters = state_change || load_preset;
+
+  always_comb begin
+    if (restart_counters || !dwell_condition) begin
+      dwell_count_next = '0;
+    end else begin
+      dwell_count_next = dwell_count_plus;
+    end
+  end
+
+  assign dwell_count_enable = restart_counters || dwell_condition || (dwell_count != '0);
+  assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) || (state == ST_TRACK);
+
+  // Decimate the strobe in TRACK once settled, a decimation of 0 acts as 1
+  assign decimation_count_plus = {1'b0, decimation_count} + 9'd1;
+  assign decimation_wrap = decimation_count_plus >= {1'b0, regbus.cfg.decim};
+  assign decimation_enable = restart_counters || ((state == ST_TRACK) && settled);
+  assign strobe = (state != ST_TRACK) || !settled || (decimation_count == '0);
+
+  assign retrain_pulse = leave_track && (state_next == ST_BLIND);
+
+  // State and counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      dwell_count <= '0;
+      symbols_in_state <= '0;
+      decimation_count <= '0;
+    end else begin
+      if (state_change) begin
+        state <= state_next;
+      end
+
+      if (dwell_count_enable) begin
+        dwell_count <= dwell_count_next;
+      end
+
+      if (symbols_in_state_enable) begin
+        symbols_in_state <= restart_counters ? '0 : symbols_in_state_plus;
+      end
+
+      if (decimation_enable) begin
+        decimation_count <= (restart_counters || decimation_wrap) ? '0 : decimation_count_plus[7:0];
+      end
+    end
+  end
+
+  // Preset class and retry round
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cable_class <= '0;
+      first_class <= '0;
+    end else begin
+      if (load_preset) begin
+        cable_class <= class_next;
+      end
+
+      if (start_round) begin
+        first_class <= class_next;
+      end
+    end
+  end
+
+  // AGC tracking behaviour from the first TRACK or MANUAL until IDLE or AGC
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      agc_track <= 1'b0;
+    end else if (state_change) begin
+      if ((state_next == ST_TRACK) || (state_next == ST_MANUAL)) begin
+        agc_track <= 1'b1;
+      end else if ((state_next == ST_IDLE) || (state_next == ST_AGC)) begin
+        agc_track <= 1'b0;
+      end
+    end
+  end
+
+  // Register lock and pulses, aligned with the first cycle of the new state
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lock <= 1'b0;
+      ctrl.init <= 1'b0;
+      ctrl.preset_load <= 1'b0;
+      ctrl.tr_hold_start <= 1'b0;
+      regbus.ev_lock_gained <= 1'b0;
+      regbus.ev_lock_lost <= 1'b0;
+      regbus.ev_signal_lost <= 1'b0;
+      regbus.ev_retrain <= 1'b0;
+    end else begin
+      lock <= state_next == ST_TRACK;
+      ctrl.init <= enter_idle;
+      ctrl.preset_load <= load_preset;
+      ctrl.tr_hold_start <= load_preset || enter_track;
+      regbus.ev_lock_gained <= enter_track;
+      regbus.ev_lock_lost <= leave_track;
+      regbus.ev_signal_lost <= signal_lost;
+      regbus.ev_retrain <= retrain_pulse;
+    end
+  end
+
+  // Equalizer adaptation permission
+  assign adapting_state = (state == ST_BLIND) || (state == ST_TRAIN) || (state == ST_TRACK);
+  assign adapt_allowed = adapting_state && !regbus.cfg.freeze && !ctrl.run_active &&
+      !(|ctrl.cell_pullin);
+
+  // Control bus
+  assign ctrl.state = state;
+  assign ctrl.gear = (state == ST_TRACK) ? GEAR_TRACK : GEAR_ACQ;
+  assign ctrl.strobe = strobe;
+  assign ctrl.adapt_eq = adapt_allowed;
+  assign ctrl.adapt_level = adapt_allowed;
+  assign ctrl.preset_class = cable_class;
+  assign ctrl.live_mask = '1;
+  assign ctrl.tr_run = adapting_state || (state == ST_MANUAL);
+  assign ctrl.agc_run = state == ST_AGC;
+  assign ctrl.agc_track = agc_track;
+  assign ctrl.blw_run = adapting_state && regbus.cfg.blw_en;
+  assign ctrl.cells_free = state == ST_IDLE;
+  assign ctrl.dec_enable = (state == ST_TRAIN) || (state == ST_TRACK) || (state == ST_MANUAL);
+
+  // Register bus status
+  assign regbus.state = state;
+  assign regbus.lock = lock;
+  assign regbus.gear = ctrl.gear;
+  assign regbus.dec_valid = ctrl.dec_enable;
+  assign regbus.cable_class = cable_class;
+  assign regbus.live_mask = ctrl.live_mask;
+  assign regbus.tap_write_ok = (state == ST_IDLE) || (state == ST_AGC) || (state == ST_MANUAL) ||
+      regbus.cfg.freeze;
+
+endmodule
