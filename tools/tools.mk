@@ -1,0 +1,19 @@
+# Tool commands for synthesis, simulation and equivalence
+
+POPPY ?= poppy
+GATESYN ?= gatesyn
+TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+# Structural lint of the whole design: no latch, loop, undriven or multiply driven net
+.PHONY: elab
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: reading amq_eq"
+	$(GATESYN) lint --top amq_eq --rules chip --no-latches -f $(RTL_F) > $(BUILD)/elab/lint.log 2>&1; \
+	  status=$$?; tail -n 20 $(BUILD)/elab/lint.log; \
+	  if [ $$status -ne 0 ]; then echo "elab: FAILED"; exit 1; fi; echo "elab: passed"
+
+# Simulation of the test list in both simulators
+.PHONY: test
+test:
+	@bash $(TOOLS_DIR)/run_tests.sh $(TEST_LIST) $(BUILD)/sim $(SIMS)
