@@ -249,8 +249,9 @@ DFE and level updates are frozen.
 Equalizer and slicer
 --------------------
 
-The FFE has 16 taps with the cursor at tap 3. The DFE has 10 taps on the past
-decisions. The slicer input is
+The FFE has 16 taps with the cursor at tap 3. Each product c_k · x is rounded
+half up to 2^-10, and the sum of the 16 rounded products saturates to s3.10.
+The DFE has 10 taps on the past decisions. The slicer input is
 
     y(n) = v(n) - sum over k = 1..10 of d_k · a(n-k)
 

@@ -18,7 +18,7 @@ package amq_pkg;
   localparam int COEF_FRAC = 11;
   localparam int FFE_ACC_EXT = 12;  // accumulator bits below the coefficient
   localparam int FFE_ACC_W = COEF_W + FFE_ACC_EXT;
-  localparam int FFE_CHAIN_W = 18;  // s7.10 partial sums, cannot overflow
+  localparam int FFE_CHAIN_W = 20;  // s9.10 partial sums, cannot overflow
 
   // Equalized stream, slicer and error
   localparam int EQ_W = 14;  // s3.10
