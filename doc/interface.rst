@@ -275,6 +275,50 @@ reset and restart, and runs in every state. Note that an ``ERASE_ABS`` below
 the normal error would erase ordinary symbols and hide them from the MSE. Every adaptive loop skips an erased symbol and the
 ``ERASE_CFG.GUARD`` symbols after it.
 
+DFE and level adaptation
+------------------------
+
+The rules below are stated per cycle t. The decision broadcast of cycle t
+carries symbol n with its decision a(n), its error e(n), and its valid and
+usable flags. a(n-k) is the decision k symbols earlier, the one that tap k fed
+back for symbol n.
+
+A DFE tap adapts in cycle t when the update strobe and the equalizer
+permission are high in cycle t, the broadcast is valid and usable (neither
+erased nor guarded), and at least one DFE tap is live. Exactly one tap is
+chosen: the lowest-numbered live tap above the last tap chosen, or the
+lowest-numbered live tap when none is above it. After reset, a preset load and
+a software restart, the next tap chosen is the lowest-numbered live tap. A tap
+takes its turn even when a(n-k) is 0, which leaves it unchanged.
+
+Each DFE tap has a 24-bit accumulator D in s1.22. The tap is the top 12 bits
+of D (truncated). An update adds a(n-k) · floor(e · 2^(12 - MU)) in units of
+2^-22, where e is the error in units of 2^-10 and MU is ``MU_DFE.ACQ`` outside
+TRACK and ``MU_DFE.TRACK`` in TRACK. The sum saturates at -2^23 and 2^23 - 1.
+
+The level adapts in cycle t when the broadcast is valid and usable, the level
+permission is high, a(n) is +1 or -1, and either the state is not TRACK or the
+update strobe is high. Its 25-bit accumulator L in U3.22 gains
+floor(a(n) · e · 2^(12 - MU)) with MU from ``MU_LEVEL`` by the same rule
+(a(n) · e(n) is \|y(n)\| - A). The sum is held between 64 · 2^12 and
+2^25 - 1, so an update never leaves A below 0.0625 (64 LSB). The level is the
+top 13 bits of L. A load or write may still set a smaller level.
+
+Both steps are per update and are not scaled by ``DECIM``. A clipped tap or
+level update, the floor included, sets ``SAT_FLAGS`` bit 5 one cycle later.
+
+A preset load sets D = preset · 2^12 for every tap and L = preset · 2^12, and
+drops the update of that cycle. A software write sets the written tap or the
+level the same way and drops an update of the same register in that cycle. A
+restart sets L = 512 · 2^12 unless a load or a write to the level meets it.
+
+An update in cycle t is in the registers from cycle t + 1. The slicer uses a
+new level for the decision made in cycle t + 1, new taps 1 and 2 from cycle
+t + 2, and new taps 3 to 10 from cycle t + 3. A decision made in cycle c is on
+the decision ports in cycle c + 2 and on the broadcast in cycle c + 3, so the
+updated level acts from symbol n + 4, taps 1 and 2 from symbol n + 5 and taps 3
+to 10 from symbol n + 6.
+
 Timing recovery
 ---------------
 

@@ -18,7 +18,11 @@ module amq_dfe
   // Ten taps of s1.10 on top of an s3.10 value stay inside s6.10
   localparam int SUM_W = EQ_W + 3;
   localparam int FAR_TAPS = DFE_TAPS - 2;
-  localparam int HISTORY = FAR_TAPS;
+
+  // The broadcast decision a(n) sits in history[BCAST_AGE], so a(n-k) of every
+  // DFE tap k is in the history as well.
+  localparam int BCAST_AGE = 2;
+  localparam int HISTORY = BCAST_AGE + DFE_TAPS + 1;
   localparam int SQUARE_W = 2 * EQ_W - 1;
 
   localparam logic signed [SUM_W-1:0] EQ_HIGH = SUM_W'(2 ** (EQ_W - 1) - 1);
@@ -54,69 +58,93 @@ module amq_dfe
     return (value > EQ_HIGH) || (value < EQ_LOW);
   endfunction
 
-  dfe_coef_t                 coef              [  DFE_TAPS];
-  level_t                    level;
-  logic       [DFE_TAPS-1:0] live;
+  dfe_coef_t                coef              [  DFE_TAPS];
+  level_t                   level;
+  logic      [DFE_TAPS-1:0] live;
 
-  symbol_t                   history           [   HISTORY];
-  sum_t                      far_term          [  FAR_TAPS];
-  sum_t                      pair_sum          [FAR_TAPS/2];
-  sum_t                      far_sum;
-  sum_t                      far_sum_held;
-  sum_t                      near_sum;
-  sum_t                      tap1_term;
-  sum_t                      feedback          [CANDIDATES];
-  sum_t                      feedback_next     [CANDIDATES];
+  symbol_t                  history           [   HISTORY];
+  sum_t                     far_term          [  FAR_TAPS];
+  sum_t                     pair_sum          [FAR_TAPS/2];
+  sum_t                     far_sum;
+  sum_t                     far_sum_held;
+  sum_t                     near_sum;
+  sum_t                     tap1_term;
+  sum_t                     feedback          [CANDIDATES];
+  sum_t                     feedback_next     [CANDIDATES];
 
-  eq_t                       threshold;
-  sum_t                      candidate_wide    [CANDIDATES];
-  eq_t                       candidate_y       [CANDIDATES];
-  symbol_t                   candidate_symbol  [CANDIDATES];
-  logic                      candidate_clip    [CANDIDATES];
-  symbol_t                   selected_symbol;
-  eq_t                       selected_y;
-  logic                      selected_clip;
+  eq_t                      threshold;
+  sum_t                     candidate_wide    [CANDIDATES];
+  eq_t                      candidate_y       [CANDIDATES];
+  symbol_t                  candidate_symbol  [CANDIDATES];
+  logic                     candidate_clip    [CANDIDATES];
+  symbol_t                  selected_symbol;
+  eq_t                      selected_y;
+  logic                     selected_clip;
 
-  eq_t                       slicer_in_held;
-  level_t                    level_held;
-  logic                      valid_held;
-  logic                      usable_held;
-  logic                      usable_error;
+  eq_t                      slicer_in_held;
+  level_t                   level_held;
+  logic                     valid_held;
+  logic                     usable_held;
+  logic                     usable_error;
 
-  sum_t                      error_wide;
-  eq_t                       error_held;
-  eq_t                       slicer_in_error;
-  level_t                    level_error;
-  logic                      error_clip;
-  logic                      slicer_saturation;
+  sum_t                     error_wide;
+  eq_t                      error_held;
+  eq_t                      slicer_in_error;
+  level_t                   level_error;
+  logic                     error_clip;
+  logic                     slicer_saturation;
 
-  logic                      erase;
-  logic                      adapt_ok;
-  logic       [SQUARE_W-1:0] error_squared;
-  logic                      bcast_valid;
-  symbol_t                   bcast_symbol;
-  eq_t                       bcast_slicer_in;
-  eq_t                       bcast_error;
-  level_t                    bcast_level;
-  logic                      mse_hold;
+  logic                     erase;
+  logic                     adapt_ok;
+  logic      [SQUARE_W-1:0] error_squared;
+  logic                     bcast_valid;
+  symbol_t                  bcast_symbol;
+  eq_t                      bcast_slicer_in;
+  eq_t                      bcast_error;
+  level_t                   bcast_level;
+  logic                     mse_hold;
 
-  // Coefficients and level
+  logic                     adapt_symbol;
+  logic                     tap_request;
+  logic                     level_request;
+  symbol_t                  past_symbol       [  DFE_TAPS];
+  logic                     coef_saturation;
+
+  // Qualify the broadcast symbol for adaptation. The level adapts on every
+  // symbol outside TRACK and on the update strobe in TRACK.
+  assign adapt_symbol = bcast_valid && adapt_ok;
+  assign tap_request = adapt_symbol && ctrl.strobe && ctrl.adapt_eq;
+  assign level_request = adapt_symbol && ctrl.adapt_level &&
+      ((ctrl.state != ST_TRACK) || ctrl.strobe);
+
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_past
+    assign past_symbol[k] = history[BCAST_AGE+k+1];
+  end
+
+  // Coefficients, level and their adaptation
   amq_dfe_coef u_coef (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .load        (ctrl.preset_load),
-      .load_class  (ctrl.preset_class),
-      .init        (ctrl.init),
-      .write       (regbus.tap_write),
-      .write_index (regbus.tap_index),
-      .write_data  (regbus.tap_data[LEVEL_W-1:0]),
-      .update      (1'b0),
-      .update_tap  ('0),
-      .update_coef ('0),
-      .level_update(1'b0),
-      .update_level('0),
-      .coef        (coef),
-      .level       (level)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .load          (ctrl.preset_load),
+      .load_class    (ctrl.preset_class),
+      .init          (ctrl.init),
+      .write         (regbus.tap_write),
+      .write_index   (regbus.tap_index),
+      .write_data    (regbus.tap_data[LEVEL_W-1:0]),
+      .tap_request   (tap_request),
+      .level_request (level_request),
+      .live          (live),
+      .gear          (ctrl.gear),
+      .mu_dfe_acq    (regbus.cfg.mu_dfe_acq),
+      .mu_dfe_track  (regbus.cfg.mu_dfe_track),
+      .mu_level_acq  (regbus.cfg.mu_level_acq),
+      .mu_level_track(regbus.cfg.mu_level_track),
+      .error         (bcast_error),
+      .symbol        (bcast_symbol),
+      .past_symbol   (past_symbol),
+      .coef          (coef),
+      .level         (level),
+      .saturation    (coef_saturation)
   );
 
   assign live = ctrl.live_mask[TAP_DFE_BASE+:DFE_TAPS];
@@ -309,6 +337,6 @@ module amq_dfe
   assign regbus.dfe_coef = coef;
   assign regbus.level    = level;
   assign regbus.mse      = mse;
-  assign regbus.sat_dfe  = {1'b0, slicer_saturation};
+  assign regbus.sat_dfe  = {coef_saturation, slicer_saturation};
 
 endmodule

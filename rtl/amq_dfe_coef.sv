@@ -3,75 +3,217 @@
 module amq_dfe_coef
   import amq_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // preset load, every tap and the level at once
-    input  logic                             load,
-    input  logic      [         CLASS_W-1:0] load_class,
+    input  logic                        load,
+    input  logic      [    CLASS_W-1:0] load_class,
     // level back to its start value
-    input  logic                             init,
+    input  logic                        init,
     // software write, one tap or the level
-    input  logic                             write,
-    input  logic      [     TAP_INDEX_W-1:0] write_index,
-    input  logic      [         LEVEL_W-1:0] write_data,
-    // adaptation update, one tap
-    input  logic                             update,
-    input  logic      [$clog2(DFE_TAPS)-1:0] update_tap,
-    input  dfe_coef_t                        update_coef,
-    // adaptation update of the level
-    input  logic                             level_update,
-    input  level_t                           update_level,
-    output dfe_coef_t                        coef        [DFE_TAPS],
-    output level_t                           level
+    input  logic                        write,
+    input  logic      [TAP_INDEX_W-1:0] write_index,
+    input  logic      [    LEVEL_W-1:0] write_data,
+    // adaptation, all aligned with the decision broadcast
+    input  logic                        tap_request,
+    input  logic                        level_request,
+    input  logic      [   DFE_TAPS-1:0] live,
+    input  gear_e                       gear,
+    input  logic      [    SHIFT_W-1:0] mu_dfe_acq,
+    input  logic      [    SHIFT_W-1:0] mu_dfe_track,
+    input  logic      [    SHIFT_W-1:0] mu_level_acq,
+    input  logic      [    SHIFT_W-1:0] mu_level_track,
+    input  eq_t                         error,
+    input  symbol_t                     symbol,
+    input  symbol_t                     past_symbol   [DFE_TAPS],
+    output dfe_coef_t                   coef          [DFE_TAPS],
+    output level_t                      level,
+    output logic                        saturation
 );
 
-  localparam int TAP_SELECT_W = $clog2(DFE_TAPS);
+  // Both accumulators carry 12 bits below the value that the slicer sees, so a
+  // tracking step of 2^-13 still moves them on an error of a few LSB.
+  localparam int FRACTION_W = 12;
+
+  localparam int TAP_ACC_W = DFE_W + FRACTION_W;  // s1.22
+  localparam int TAP_SCALED_W = EQ_W + FRACTION_W;
+  localparam int TAP_SUM_W = TAP_SCALED_W + 2;
+
+  localparam int LEVEL_ACC_W = LEVEL_W + FRACTION_W;  // U3.22
+  localparam int LEVEL_ERROR_W = EQ_W + 1;
+  localparam int LEVEL_SCALED_W = LEVEL_ERROR_W + FRACTION_W;
+  localparam int LEVEL_SUM_W = LEVEL_ACC_W + 3;
+
+  localparam logic signed [TAP_SUM_W-1:0] TAP_HIGH = TAP_SUM_W'(2 ** (TAP_ACC_W - 1) - 1);
+  localparam logic signed [TAP_SUM_W-1:0] TAP_LOW = -TAP_SUM_W'(2 ** (TAP_ACC_W - 1));
+
   localparam level_t LEVEL_START = level_t'(1 << (LEVEL_FRAC - 1));
 
-  // Taps 1 to 10, stored at index k - 1
+  // Floor of the level at 1/16 full scale, an eighth of the start value. Without
+  // signal the level would follow the noise toward zero, closing the dead zone of
+  // the zero symbol and blowing up the MSE normalization by A^2.
+  localparam level_t LEVEL_MIN = level_t'(1 << (LEVEL_FRAC - 4));
+
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_HIGH = LEVEL_SUM_W'(2 ** LEVEL_ACC_W - 1);
+  localparam logic signed [LEVEL_SUM_W-1:0] LEVEL_LOW = LEVEL_SUM_W'({LEVEL_MIN, FRACTION_W'(0)});
+
+  logic signed [     TAP_ACC_W-1:0] tap_acc         [DFE_TAPS];
+  logic        [      DFE_TAPS-1:0] write_hit;
+  logic        [      DFE_TAPS-1:0] served;
+  logic        [      DFE_TAPS-1:0] after_last;
+  logic        [      DFE_TAPS-1:0] next_pool;
+  logic        [      DFE_TAPS-1:0] tap_select;
+  logic                             tap_issue;
+  logic        [      DFE_TAPS-1:0] tap_update;
+
+  logic        [       SHIFT_W-1:0] tap_shift;
+  eq_t                              tap_error;
+  logic signed [  TAP_SCALED_W-1:0] tap_scaled;
+  symbol_t                          tap_symbol;
+  logic signed [     TAP_ACC_W-1:0] tap_selected;
+  logic signed [     TAP_SUM_W-1:0] tap_sum;
+  logic                             tap_clip;
+  logic signed [     TAP_ACC_W-1:0] tap_result;
+
+  logic        [   LEVEL_ACC_W-1:0] level_acc;
+  logic                             level_write_hit;
+  logic                             level_issue;
+  logic                             level_update;
+  logic                             level_enable;
+  logic        [       SHIFT_W-1:0] level_shift;
+  logic signed [ LEVEL_ERROR_W-1:0] level_error;
+  logic signed [LEVEL_SCALED_W-1:0] level_scaled;
+  logic signed [   LEVEL_SUM_W-1:0] level_sum;
+  logic                             level_clip;
+  logic        [   LEVEL_ACC_W-1:0] level_result;
+  logic        [   LEVEL_ACC_W-1:0] level_next;
+
+  logic                             clip_now;
+
+  // Decode software writes
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_write
+    assign write_hit[k] = write && (write_index == TAP_INDEX_W'(TAP_DFE_BASE + k));
+  end
+
+  assign level_write_hit = write && (write_index == TAP_INDEX_W'(TAP_LEVEL));
+
+  // Pick the lowest live tap above the last one served, wrapping to the lowest
+  // live tap. The served mask holds the last tap and every tap below it.
+  assign after_last = live & ~served;
+  assign next_pool = (after_last != '0) ? after_last : live;
+  assign tap_select = next_pool & (~next_pool + DFE_TAPS'(1));
+  assign tap_issue = tap_request && (live != '0);
+
+  // Start the order at tap 1 after reset, a preset load and a restart
+  always_ff @(posedge clk) begin
+    if (!rst_n) served <= '1;
+    else if (load || init) served <= '1;
+    else if (tap_issue) served <= tap_select | (tap_select - DFE_TAPS'(1));
+  end
+
+  // Fetch the chosen tap and its decision. The decision reads zero between
+  // updates, so the shifting history does not flip the adder.
+  always_comb begin
+    tap_selected = '0;
+    tap_symbol   = SYM_ZERO;
+    for (int k = 0; k < DFE_TAPS; k++) begin
+      if (tap_select[k]) tap_selected = tap_selected | tap_acc[k];
+      if (tap_select[k] && tap_issue) tap_symbol = tap_symbol | past_symbol[k];
+    end
+  end
+
+  // Scale the error by the step of the gear. The error is held at zero between
+  // updates so that the shifter and the adder stay quiet.
+  assign tap_shift  = (gear == GEAR_TRACK) ? mu_dfe_track : mu_dfe_acq;
+  assign tap_error  = tap_issue ? error : '0;
+  assign tap_scaled = $signed({tap_error, FRACTION_W'(0)}) >>> tap_shift;
+
+  // Add or subtract by the decision, then saturate
+  always_comb begin
+    if (tap_symbol == SYM_NEG) tap_sum = TAP_SUM_W'(tap_selected) - TAP_SUM_W'(tap_scaled);
+    else tap_sum = TAP_SUM_W'(tap_selected) + TAP_SUM_W'(tap_scaled);
+  end
+
+  assign tap_clip = (tap_sum > TAP_HIGH) || (tap_sum < TAP_LOW);
+
+  always_comb begin
+    if (tap_sum > TAP_HIGH) tap_result = TAP_ACC_W'(TAP_HIGH);
+    else if (tap_sum < TAP_LOW) tap_result = TAP_ACC_W'(TAP_LOW);
+    else tap_result = TAP_ACC_W'(tap_sum);
+  end
+
+  // A zero decision leaves the tap as it is, but the tap has had its turn
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_tap
-    logic      write_hit;
-    logic      update_hit;
-    logic      coef_enable;
-    dfe_coef_t coef_next;
+    logic                        acc_enable;
+    logic signed [TAP_ACC_W-1:0] acc_next;
 
-    assign write_hit   = write && (write_index == TAP_INDEX_W'(TAP_DFE_BASE + k));
-    assign update_hit  = update && (update_tap == TAP_SELECT_W'(k));
-    assign coef_enable = load || write_hit || update_hit;
+    assign tap_update[k] = tap_select[k] && (tap_symbol != SYM_ZERO) && !load && !write_hit[k];
+    assign acc_enable = load || write_hit[k] || tap_update[k];
 
-    // Select by priority: load, then write, then update
+    // Select by priority: load, then write, then update. A load or a write
+    // clears the fraction.
     always_comb begin
-      if (load) coef_next = amq_preset_pkg::PRESET_DFE[load_class][k];
-      else if (write_hit) coef_next = dfe_coef_t'(write_data[DFE_W-1:0]);
-      else coef_next = update_coef;
+      if (load) acc_next = {amq_preset_pkg::PRESET_DFE[load_class][k], FRACTION_W'(0)};
+      else if (write_hit[k]) acc_next = {write_data[DFE_W-1:0], FRACTION_W'(0)};
+      else acc_next = tap_result;
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n) coef[k] <= '0;
-      else if (coef_enable) coef[k] <= coef_next;
+      if (!rst_n) tap_acc[k] <= '0;
+      else if (acc_enable) tap_acc[k] <= acc_next;
     end
+
+    // Truncate to the tap
+    assign coef[k] = tap_acc[k][TAP_ACC_W-1-:DFE_W];
   end
 
-  // Level
-  logic   level_write_hit;
-  logic   level_enable;
-  level_t level_next;
+  // Level step, a(n) e(n) = |y| - A on a +-1 decision
+  assign level_issue = level_request && (symbol != SYM_ZERO);
+  assign level_shift = (gear == GEAR_TRACK) ? mu_level_track : mu_level_acq;
 
-  assign level_write_hit = write && (write_index == TAP_INDEX_W'(TAP_LEVEL));
-  assign level_enable    = load || level_write_hit || init || level_update;
+  always_comb begin
+    if (!level_issue) level_error = '0;
+    else if (symbol == SYM_NEG) level_error = -LEVEL_ERROR_W'(error);
+    else level_error = LEVEL_ERROR_W'(error);
+  end
+
+  assign level_scaled = $signed({level_error, FRACTION_W'(0)}) >>> level_shift;
+  assign level_sum = $signed({3'b000, level_acc}) + LEVEL_SUM_W'(level_scaled);
+
+  // Saturate to U3.10 and keep the floor
+  assign level_clip = (level_sum > LEVEL_HIGH) || (level_sum < LEVEL_LOW);
+
+  always_comb begin
+    if (level_sum > LEVEL_HIGH) level_result = LEVEL_ACC_W'(LEVEL_HIGH);
+    else if (level_sum < LEVEL_LOW) level_result = LEVEL_ACC_W'(LEVEL_LOW);
+    else level_result = LEVEL_ACC_W'(level_sum);
+  end
 
   // Select by priority: load, write, init, then update. A write that meets a
   // restart completes, so it ranks above init.
+  assign level_update = level_issue && !load && !level_write_hit && !init;
+  assign level_enable = load || level_write_hit || init || level_update;
+
   always_comb begin
-    if (load) level_next = amq_preset_pkg::PRESET_LEVEL[load_class];
-    else if (level_write_hit) level_next = write_data[LEVEL_W-1:0];
-    else if (init) level_next = LEVEL_START;
-    else level_next = update_level;
+    if (load) level_next = {amq_preset_pkg::PRESET_LEVEL[load_class], FRACTION_W'(0)};
+    else if (level_write_hit) level_next = {write_data, FRACTION_W'(0)};
+    else if (init) level_next = {LEVEL_START, FRACTION_W'(0)};
+    else level_next = level_result;
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) level <= LEVEL_START;
-    else if (level_enable) level <= level_next;
+    if (!rst_n) level_acc <= {LEVEL_START, FRACTION_W'(0)};
+    else if (level_enable) level_acc <= level_next;
+  end
+
+  assign level = level_acc[LEVEL_ACC_W-1-:LEVEL_W];
+
+  // Flag a clipped update one cycle later
+  assign clip_now = ((tap_update != '0) && tap_clip) || (level_update && level_clip);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) saturation <= 1'b0;
+    else if (saturation || clip_now) saturation <= clip_now;
   end
 
 endmodule

@@ -29,15 +29,24 @@ module amq_dfe_checker
     input logic                        tap_write,
     input logic      [TAP_INDEX_W-1:0] tap_index,
     input logic      [    LEVEL_W-1:0] tap_data,
-    input dfe_coef_t                   coef           [DFE_TAPS]
+    input dfe_coef_t                   coef           [DFE_TAPS],
+    input logic                        strobe,
+    input logic                        adapt_eq,
+    input logic                        adapt_level,
+    input logic      [   DFE_TAPS-1:0] tap_update
 );
 
   localparam int AGE_W = 3;
+  localparam level_t LEVEL_FLOOR = level_t'(1 << (LEVEL_FRAC - 4));
 
-  logic    [AGE_W-1:0] age;
-  logic                dfe_dead;
-  symbol_t             expected_symbol;
-  eq_t                 expected_error;
+  logic    [   AGE_W-1:0]            age;
+  logic                              dfe_dead;
+  symbol_t                           expected_symbol;
+  eq_t                               expected_error;
+  symbol_t                           past_symbol     [DFE_TAPS];
+  logic                              level_used;
+  logic    [DFE_TAPS-1:0]            step_down;
+  logic    [DFE_TAPS-1:0][DFE_W-1:0] coef_packed;
 
   // Count cycles since reset, saturating
   always_ff @(posedge clk) begin
@@ -46,6 +55,24 @@ module amq_dfe_checker
   end
 
   assign dfe_dead = live_dfe == '0;
+
+  // Keep the broadcast decisions a(n-1) .. a(n-10) of the symbol on the broadcast
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_symbol <= '{default: SYM_ZERO};
+    else begin
+      past_symbol[0] <= bcast_symbol;
+      for (int k = 1; k < DFE_TAPS; k++) past_symbol[k] <= past_symbol[k-1];
+    end
+  end
+
+  // Pack the taps, because Verilator cannot take $past of an unpacked element
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_step
+    assign step_down[k]   = bcast_error[EQ_W-1] ^ past_symbol[k][1];
+    assign coef_packed[k] = coef[k];
+  end
+
+  assign level_used = bcast_valid && bcast_adapt_ok && adapt_level &&
+      (state != ST_TRACK || strobe) && bcast_symbol != SYM_ZERO;
 
   // Recompute the slicer and the error from the broadcast
   always_comb begin
@@ -85,7 +112,9 @@ module amq_dfe_checker
   )));
 
   a_broadcast_usable :
-  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 && $past(dec_valid) |-> bcast_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) age >= 2 && $past(
+      dec_valid
+  ) |-> bcast_valid);
 
   // Broadcast symbol, error and level are consistent
   a_slicer_rule :
@@ -105,8 +134,9 @@ module amq_dfe_checker
   assert property (@(posedge clk) disable iff (!rst_n) burst == !bcast_adapt_ok);
 
   a_guard :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bcast_erase && erase_guard != '0 |=> !bcast_adapt_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) bcast_erase && erase_guard != '0 && !$past(
+      init
+  ) |=> !bcast_adapt_ok);
 
   // MSE reads the top value after init and in IDLE and AGC
   a_mse_hold :
@@ -140,6 +170,57 @@ module amq_dfe_checker
         tap_data[DFE_W-1:0]
     )));
   end
+
+  // Adaptation: one live tap per qualified strobe, never against a load
+  a_update_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_update));
+
+  a_update_gated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_update != '0 |-> strobe && adapt_eq && bcast_valid && bcast_adapt_ok && !preset_load);
+
+  a_update_live :
+  assert property (@(posedge clk) disable iff (!rst_n) (tap_update & ~live_dfe) == '0);
+
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_adapt
+    a_tap_steady :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_DFE_BASE + k)) &&
+        !tap_update[k] |=> $stable(
+        coef_packed[k]
+    ));
+
+    // The step has the sign of a(n-k) e(n), and truncation may hide a small one
+    a_update_down :
+    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && step_down[k] |=> $signed(
+        coef_packed[k]
+    ) <= $signed(
+        $past(coef_packed[k])
+    ));
+
+    a_update_up :
+    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && !step_down[k] |=> $signed(
+        coef_packed[k]
+    ) >= $signed(
+        $past(coef_packed[k])
+    ));
+
+    a_update_symbol :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tap_update[k] |-> past_symbol[k] != SYM_ZERO);
+  end
+
+  a_level_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL)) && !init &&
+      !level_used |=> $stable(
+      level
+  ));
+
+  a_level_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      level_used && !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL)) &&
+      !init |=> level >= LEVEL_FLOOR);
 
   a_level_preset :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -188,5 +269,9 @@ bind amq_dfe amq_dfe_checker u_dfe_checker (
     .tap_write      (regbus.tap_write),
     .tap_index      (regbus.tap_index),
     .tap_data       (regbus.tap_data[LEVEL_W-1:0]),
-    .coef           (coef)
+    .coef           (coef),
+    .strobe         (ctrl.strobe),
+    .adapt_eq       (ctrl.adapt_eq),
+    .adapt_level    (ctrl.adapt_level),
+    .tap_update     (u_coef.tap_update)
 );
