@@ -1,103 +1,119 @@
 #!/usr/bin/env bash
 # Testbench runs in the simulator and in Verilator
 #
-# usage: run_tests.sh TEST_LIST BUILD_DIR [poppy] [verilator]
+# usage: run_tests.sh SUITES BUILD_DIR [poppy] [verilator]
+# SUITES lines: SUITE TOP FILE_LISTS(comma separated) TEST_LIST
 # TEST_LIST lines: NAME [+PLUSARG ...] [CYCLE_LIMIT]; '#' starts a comment.
-# KNOWN (optional file) lines: SIM NAME REASON, for failures in the known-issues list.
+# KNOWN (optional file) lines: SIM SUITE/NAME REASON, for failures in the known-issues list.
 set -u
-list=$1
+suites=$1
 build=$2
 shift 2
 sims=${*:-poppy verilator}
 jobs=${JOBS:-$(nproc)}
 root=$(pwd)
-files="-f rtl/amq_eq.f -f dv/tb/tb.f"
-dpi_c="dv/tests/amq_header_dpi.c"
 mkdir -p "$build"
 
-# Build the Verilator model once
-build_verilator() {
-  echo "build: verilator"
-  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-    --x-assign unique --x-initial unique \
-    -j "$jobs" --top-module tb_top --Mdir "$build/verilator" -o tb \
-    -CFLAGS "-O1 -I$root/sw" $files "$root/$dpi_c" > "$build/verilator.log" 2>&1
+# Arguments that name the sources of a suite
+sources() {
+  local lists=$1 out="" list
+  for list in ${lists//,/ }; do out="$out -f $list"; done
+  if [ "$2" = tb_top ]; then out="$out dv/tests/amq_header_dpi.c"; fi
+  echo "$out"
 }
 
-# Compile the simulator model once
+# Build one suite's Verilator model
+build_verilator() {
+  local suite=$1 top=$2 lists=$3 src
+  src=$(sources "$lists" "$top")
+  verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+    --x-assign unique --x-initial unique -j "$jobs" --top-module "$top" \
+    --Mdir "$build/verilator_$suite" -o tb -CFLAGS "-O1 -I$root/sw" \
+    ${src//dv\/tests\/amq_header_dpi.c/$root\/dv\/tests\/amq_header_dpi.c} \
+    > "$build/verilator_$suite.log" 2>&1
+}
+
+# Compile one suite for the simulator
 build_poppy() {
-  echo "build: poppy"
-  mkdir -p "$build/poppy_cache"
-  poppy sim --lint-only --cache "$build/poppy_cache" --top tb_top $files $dpi_c -Isw \
-    > "$build/poppy.log" 2>&1
+  local suite=$1 top=$2 lists=$3
+  mkdir -p "$build/poppy_$suite"
+  poppy sim --lint-only --cache "$build/poppy_$suite" --top "$top" -Isw \
+    $(sources "$lists" "$top") > "$build/poppy_$suite.log" 2>&1
 }
 
 run_one() {
-  sim=$1
-  name=$2
-  shift 2
-  log="$build/$sim/$name.log"
-  mkdir -p "$build/$sim"
+  local sim=$1 suite=$2 top=$3 lists=$4 name=$5
+  shift 5
+  local log="$build/$sim/$suite/$name.log" start status seconds known=no
+  mkdir -p "$build/$sim/$suite"
   start=$(date +%s)
   case $sim in
     verilator)
-      timeout 3600 "$build/verilator/tb" +TEST="$name" "$@" +verilator+rand+reset+2 \
-        +verilator+error+limit+1000 \
-        > "$log" 2>&1
+      timeout 3600 "$build/verilator_$suite/tb" +TEST="$name" "$@" +verilator+rand+reset+2 \
+        +verilator+error+limit+1000 > "$log" 2>&1
       ;;
     poppy)
-      timeout 3600 poppy sim --cache "$build/poppy_cache" --top tb_top $files $dpi_c -Isw \
-        --seed 1 +TEST="$name" "$@" > "$log" 2>&1
+      timeout 3600 poppy sim --cache "$build/poppy_$suite" --top "$top" -Isw \
+        $(sources "$lists" "$top") --seed 1 +TEST="$name" "$@" > "$log" 2>&1
       ;;
   esac
   status=$?
   seconds=$(($(date +%s) - start))
-  known=no
-  if [ -n "${KNOWN:-}" ] && [ -f "$KNOWN" ] && grep -q -E "^($sim|any) $name( |$)" "$KNOWN"; then
+  if [ -n "${KNOWN:-}" ] && [ -f "$KNOWN" ] && grep -q -E "^($sim|any) $suite/$name( |$)" "$KNOWN"; then
     known=yes
   fi
-  if [ $status -eq 0 ] && grep -q "^TEST $name PASSED" "$log"; then
-    [ $known = yes ] && echo "PASS $sim $name (${seconds}s), listed as a known issue: take it off the list" \
-      || echo "PASS $sim $name (${seconds}s)"
+  if [ $status -eq 0 ] && grep -q -E "^TEST (${suite}_)?$name PASSED" "$log"; then
+    if [ $known = yes ]; then
+      echo "PASS $sim $suite/$name (${seconds}s), listed as a known issue: take it off the list"
+    else
+      echo "PASS $sim $suite/$name (${seconds}s)"
+    fi
   elif [ $known = yes ]; then
-    echo "KNOWN $sim $name (${seconds}s, exit $status): in the known-issues list"
+    echo "KNOWN $sim $suite/$name (${seconds}s, exit $status): in the known-issues list"
   else
-    echo "FAIL $sim $name (${seconds}s, exit $status): $(grep -m1 -E 'FAILED|Error|error' "$log" | cut -c1-160)"
+    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E 'FAILED|Error|error' "$log" | cut -c1-160)"
   fi
 }
-export -f run_one
-export build files dpi_c KNOWN
+export -f run_one sources
+export build KNOWN
 
-for sim in $sims; do
-  if ! "build_$sim"; then
-    echo "FAIL build $sim: see $build/$sim.log"
-    tail -n 20 "$build/$sim.log"
-  fi
+# Build every suite in every simulator; a suite that does not build fails its tests
+grep -v -E '^\s*(#|$)' "$suites" | while read -r suite top lists list; do
+  for sim in $sims; do
+    echo "build: $sim $suite"
+    if ! "build_$sim" "$suite" "$top" "$lists"; then
+      echo "build of $suite failed in $sim, see $build/${sim}_$suite.log"
+      tail -n 15 "$build/${sim}_$suite.log"
+    fi
+  done
 done
 
-# Run every test of the list in every simulator, in parallel
+# Run every test of every suite in every simulator, in parallel
 results="$build/results.txt"
 : > "$results"
-grep -v -E '^\s*(#|$)' "$list" | while read -r name rest; do
-  args=""
-  for word in $rest; do
-    case $word in
-      +TEST=*) ;;
-      +*) args="$args $word" ;;
-      *[!0-9]*) ;;
-      *) args="$args +MAX_CYCLES=$word" ;;
-    esac
-  done
-  for sim in $sims; do
-    echo "$sim $name $args"
-  done
-done | xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ | tee "$results"
+expected=0
+while read -r suite top lists list; do
+  while read -r name rest; do
+    args=""
+    for word in $rest; do
+      case $word in
+        +TEST=*) ;;
+        +*) args="$args $word" ;;
+        *[!0-9]*) ;;
+        *) args="$args +MAX_CYCLES=$word" ;;
+      esac
+    done
+    for sim in $sims; do
+      echo "$sim $suite $top $lists $name$args"
+    done
+  done < <(grep -v -E '^\s*(#|$)' "$list")
+done < <(grep -v -E '^\s*(#|$)' "$suites") > "$build/jobs.txt"
+expected=$(wc -l < "$build/jobs.txt")
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" | tee "$results"
 
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
 known=$(grep -c '^KNOWN' "$results")
-expected=$(grep -v -E '^\s*(#|$)' "$list" | wc -l)
-expected=$((expected * $(echo $sims | wc -w)))
 if [ $((passed + failed + known)) -ne "$expected" ]; then
   failed=$((expected - passed - known))
 fi

@@ -16,4 +16,6 @@ elab:
 # Simulation of the test list in both simulators
 .PHONY: test
 test:
-	@bash $(TOOLS_DIR)/run_tests.sh $(TEST_LIST) $(BUILD)/sim $(SIMS)
+	@bash $(TOOLS_DIR)/run_tests.sh $(SUITES) $(BUILD)/sim $(SIMS)
+
+include $(TOOLS_DIR)/synth.mk
