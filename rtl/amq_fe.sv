@@ -39,17 +39,43 @@ module amq_fe
     else adc_sample <= adc_data;
   end
 
-  // Hold the BLW estimate and gear
-  sample_t blw_estimate;
+  // Detect long runs of one level
+  logic run_active;
+
+  amq_fe_run u_run (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init        (ctrl.init),
+      .symbol_valid(dec.valid),
+      .symbol      (dec.symbol),
+      .run_thr     (regbus.cfg.run_thr),
+      .run_shift   (regbus.cfg.run_shift),
+      .run_holdoff (regbus.cfg.run_holdoff),
+      .run_active  (run_active)
+  );
+
+  // Estimate the baseline wander
+  sample_t blw_term;
   logic blw_fast;
   logic blw_saturated;
 
-  assign blw_fast = 1'b0;
-  assign blw_saturated = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || ctrl.init) blw_estimate <= '0;
-  end
+  amq_fe_blw u_blw (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init           (ctrl.init),
+      .state          (ctrl.state),
+      .strobe         (ctrl.strobe),
+      .blw_run        (ctrl.blw_run),
+      .run_active     (run_active),
+      .symbol_valid   (dec.valid),
+      .symbol_adapt_ok(dec.adapt_ok),
+      .error          (dec.error),
+      .mu_fast        (regbus.cfg.mu_blw_fast),
+      .mu_slow        (regbus.cfg.mu_blw_slow),
+      .term           (blw_term),
+      .fast           (blw_fast),
+      .saturated      (blw_saturated)
+  );
 
   // Track the offset as a running mean of the codes
   logic signed [OFFSET_W-1:0] offset_estimate;
@@ -86,7 +112,7 @@ module amq_fe
   logic subtract_clip;
 
   assign code_aligned = {adc_sample, ADC_SHIFT'(0)};
-  assign difference = WIDE_W'(code_aligned) - WIDE_W'(offset_term) - WIDE_W'(blw_estimate);
+  assign difference = WIDE_W'(code_aligned) - WIDE_W'(offset_term) - WIDE_W'(blw_term);
   assign subtract_clip = (difference != WIDE_W'(saturate(difference)));
 
   always_ff @(posedge clk) begin
@@ -107,6 +133,8 @@ module amq_fe
       .rst_n             (rst_n),
       .adc_sample        (adc_sample),
       .slicer_level      (dec.level),
+      .symbol_valid      (dec.valid),
+      .symbol_erase      (dec.erase),
       .agc_run           (ctrl.agc_run),
       .agc_track         (ctrl.agc_track),
       .init              (ctrl.init),
@@ -167,12 +195,12 @@ module amq_fe
   assign ctrl.signal_detect = signal_detect;
   assign ctrl.agc_settled = agc_settled;
   assign ctrl.agc_step = agc_step;
-  assign ctrl.run_active = 1'b0;
+  assign ctrl.run_active = run_active;
   assign ctrl.blw_fast = blw_fast;
 
   assign regbus.signal_detect = signal_detect;
   assign regbus.pga_gain = pga_gain;
-  assign regbus.run_flag = 1'b0;
+  assign regbus.run_flag = run_active;
   assign regbus.blw_fast = blw_fast;
   assign regbus.ev_agc_limit = agc_limit;
   assign regbus.sat_fe = {blw_saturated, sample_saturated};

@@ -8,9 +8,11 @@ module amq_fe_agc
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    // input register and slicer level
+    // input register, slicer level and erasures
     input  logic signed [ ADC_W-1:0] adc_sample,
     input  level_t                   slicer_level,
+    input  logic                     symbol_valid,
+    input  logic                     symbol_erase,
     // sequencer
     input  logic                     agc_run,
     input  logic                     agc_track,
@@ -56,6 +58,9 @@ module amq_fe_agc
   localparam int LEVEL_ADC_W = LEVEL_W + GAIN_W;
   localparam int LOCK_PRODUCT_W = LEVEL_W + BAND_W;
   localparam int BOUND_W = LOCK_PRODUCT_W + GAIN_FRAC - BAND_FRAC;
+
+  // Cycles from the input register to the broadcast of the same symbol
+  localparam int CLIP_DELAY = BCAST_LAT - 1;
 
   // Samples still taken at the old gain after the step decision
   localparam logic [DISCARD_W-1:0] DISCARD_AFTER_STEP = DISCARD_W'(PGA_LAT + 1);
@@ -155,14 +160,15 @@ module amq_fe_agc
   logic [SUM_W-1:0] sum_next;
   logic [CLIP_W-1:0] clips_next;
   logic accumulate;
+  logic in_window;
   logic window_last;
   logic step_now;
 
   assign window_final = {COUNT_W{1'b1}} >> (SHIFT_FIELD_W'(WINDOW_SHIFT_MAX) - window_shift);
   assign accumulate = (discard_count == '0);
-  assign window_last = accumulate && !step_now && (window_count == window_final);
+  assign in_window = accumulate && !step_now;
+  assign window_last = in_window && (window_count == window_final);
   assign sum_next = window_sum + SUM_W'(magnitude);
-  assign clips_next = window_clips + CLIP_W'(clipped && (window_clips != '1));
 
   // Discard the input register's reset value, so that the first window
   // starts with the sample captured at the edge that ends reset.
@@ -171,13 +177,11 @@ module amq_fe_agc
       window_shift <= CFG_RESET.agc_window;
       window_count <= '0;
       window_sum <= '0;
-      window_clips <= '0;
       discard_count <= DISCARD_W'(1);
     end else if (step_now) begin
       window_shift <= agc_window;
       window_count <= '0;
       window_sum <= '0;
-      window_clips <= '0;
       discard_count <= DISCARD_AFTER_STEP;
     end else if (!accumulate) begin
       discard_count <= discard_count - DISCARD_W'(1);
@@ -185,12 +189,29 @@ module amq_fe_agc
       window_shift <= agc_window;
       window_count <= '0;
       window_sum   <= '0;
-      window_clips <= '0;
     end else begin
       window_count <= window_count + COUNT_W'(1);
       window_sum   <= sum_next;
-      window_clips <= clips_next;
     end
+  end
+
+  // Delay the clip flags of window samples to the broadcast of their symbol.
+  // A step flushes the line, because its samples were taken at the old gain.
+  logic [CLIP_DELAY-1:0] clip_line;
+  logic clip_counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || step_now) clip_line <= '0;
+    else clip_line <= {clip_line[CLIP_DELAY-2:0], clipped && in_window};
+  end
+
+  // Count the clips of symbols that are not erased
+  assign clip_counted = clip_line[CLIP_DELAY-1] && !(symbol_valid && symbol_erase);
+  assign clips_next   = window_clips + CLIP_W'(clip_counted && (window_clips != '1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || step_now || window_last) window_clips <= '0;
+    else if (clip_counted) window_clips <= clips_next;
   end
 
   // Capture code and level at lock
@@ -275,6 +296,8 @@ module amq_fe_agc
   logic level_low;
   logic want_down;
   logic want_up;
+  logic down_blocked;
+  logic up_blocked;
   logic limit_now;
 
   assign normal_mode = agc_en && agc_run && !agc_track;
@@ -290,8 +313,13 @@ module amq_fe_agc
       ((normal_mode && (clip_over || mean_high)) || (track_mode && (clip_over || level_high)));
   assign want_up = result_valid && !want_down &&
       ((normal_mode && mean_low) || (track_mode && level_low));
-  assign step_now = (want_down && (pga_gain != '0)) || (want_up && (pga_gain != PGA_MAX_CODE));
-  assign limit_now = (want_down && (pga_gain == '0)) || (want_up && (pga_gain == PGA_MAX_CODE));
+
+  // Keep a tracking step inside the compensation table
+  assign down_blocked = (pga_gain == '0) || (track_mode && (gain_delta == -DELTA_W'(DELTA_LIMIT)));
+  assign up_blocked = (pga_gain == PGA_MAX_CODE) ||
+      (track_mode && (gain_delta == DELTA_W'(DELTA_LIMIT)));
+  assign step_now = (want_down && !down_blocked) || (want_up && !up_blocked);
+  assign limit_now = (want_down && down_blocked) || (want_up && up_blocked);
 
   always_ff @(posedge clk) begin
     if (!rst_n) pga_gain <= PGA_W'(PGA_RESET);

@@ -4,7 +4,8 @@ module amq_fe_checker
   import amq_pkg::*;
 #(
     parameter int OFFSET_W = 32,
-    parameter int GAIN_W   = 12
+    parameter int GAIN_W   = 12,
+    parameter int BLW_W    = 29
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -14,6 +15,12 @@ module amq_fe_checker
     input logic                  agc_run,
     input logic                  agc_track,
     input logic                  agc_en,
+    input logic                  strobe,
+    input logic                  blw_run,
+    input logic   [        15:0] run_holdoff,
+    // decision broadcast
+    input logic                  dec_valid,
+    input logic                  dec_adapt_ok,
     // front-end outputs
     input logic   [   PGA_W-1:0] pga_gain,
     input logic                  agc_step,
@@ -21,13 +28,20 @@ module amq_fe_checker
     input logic                  agc_settled,
     input logic                  signal_detect,
     input logic                  blw_fast,
+    input logic                  run_active,
     input logic   [   PGA_W-1:0] regbus_pga_gain,
     input logic                  regbus_signal_detect,
     input logic                  regbus_blw_fast,
+    input logic                  regbus_run_flag,
     // internal state
     input logic   [OFFSET_W-1:0] offset_estimate,
     input logic   [  GAIN_W-1:0] gain_factor,
-    input logic                  gain_unity
+    input logic                  gain_unity,
+    input logic   [   PGA_W-1:0] lock_code,
+    input logic                  track_on,
+    input logic   [   BLW_W-1:0] blw_estimate,
+    input logic                  run_flag,
+    input logic   [        15:0] holdoff_count
 );
 
   localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(1024);
@@ -65,10 +79,22 @@ module amq_fe_checker
   a_step_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) agc_step |=> !agc_step [* STEP_SPACING - 1]);
 
-  // Limit event only at the ends of the range and never with a step
+  // Limit event only at the ends of the range or of the tracking span, never with a step
+  localparam int TRACK_SPAN = 8;
+
+  logic signed [PGA_W:0] lock_distance;
+
+  assign lock_distance = $signed({1'b0, pga_gain}) - $signed({1'b0, lock_code});
+
   a_limit_at_range_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agc_limit |-> !agc_step && ((pga_gain == '0) || (pga_gain == '1)));
+      agc_limit |-> !agc_step && ((pga_gain == '0) || (pga_gain == '1) ||
+      (track_on && ((lock_distance == TRACK_SPAN) || (lock_distance == -TRACK_SPAN)))));
+
+  // Tracking keeps the code within the compensation table
+  a_track_span :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (agc_track && track_on) |-> (lock_distance <= TRACK_SPAN) && (lock_distance >= -TRACK_SPAN));
 
   // Settled drops on a step and outside AGC behaviour
   a_settled_cleared_by_step :
@@ -106,11 +132,51 @@ module amq_fe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (gain_factor >= GAIN_LOWEST) && (gain_factor <= GAIN_HIGHEST));
 
+  // Fast BLW gear in acquisition and through a run, only while the estimator runs
+  a_blw_gear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blw_fast == (blw_run && ((state == ST_BLIND) || (state == ST_TRAIN) || run_active)));
+
+  // Estimate moves only on a used symbol in its gear, and init clears it
+  logic [BLW_W-1:0] previous_blw;
+  logic previous_blw_update;
+
+  always_ff @(posedge clk) begin
+    previous_blw <= blw_estimate;
+    previous_blw_update <= init || (dec_valid && dec_adapt_ok && blw_run && (blw_fast || strobe));
+  end
+
+  a_blw_only_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !previous_blw_update |-> (blw_estimate == previous_blw));
+
+  a_blw_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) previous_init |-> (blw_estimate == '0));
+
+  // Run activity is the flag or the hold-off, and the hold-off counts down by one
+  a_run_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_active == (run_flag || (holdoff_count != '0)));
+
+  a_holdoff_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      run_flag
+  ) |-> (holdoff_count == $past(
+      run_holdoff
+  )));
+
+  a_holdoff_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!run_flag && (holdoff_count != '0) && !init) |=>
+      (holdoff_count == $past(
+      holdoff_count
+  ) - 16'd1) || run_flag);
+
   // Register bus mirrors the ports
   a_regbus_mirror :
   assert property (@(posedge clk) disable iff (!rst_n)
       (regbus_pga_gain == pga_gain) && (regbus_signal_detect == signal_detect) &&
-      (regbus_blw_fast == blw_fast));
+      (regbus_blw_fast == blw_fast) && (regbus_run_flag == run_active));
 
 endmodule
 
@@ -122,16 +188,28 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .agc_run             (ctrl.agc_run),
     .agc_track           (ctrl.agc_track),
     .agc_en              (regbus.cfg.agc_en),
+    .strobe              (ctrl.strobe),
+    .blw_run             (ctrl.blw_run),
+    .run_holdoff         (regbus.cfg.run_holdoff),
+    .dec_valid           (dec.valid),
+    .dec_adapt_ok        (dec.adapt_ok),
     .pga_gain            (pga_gain),
     .agc_step            (agc_step),
     .agc_limit           (agc_limit),
     .agc_settled         (agc_settled),
     .signal_detect       (signal_detect),
     .blw_fast            (blw_fast),
+    .run_active          (ctrl.run_active),
     .regbus_pga_gain     (regbus.pga_gain),
     .regbus_signal_detect(regbus.signal_detect),
     .regbus_blw_fast     (regbus.blw_fast),
+    .regbus_run_flag     (regbus.run_flag),
     .offset_estimate     (offset_estimate),
     .gain_factor         (gain_factor),
-    .gain_unity          (gain_unity)
+    .gain_unity          (gain_unity),
+    .lock_code           (u_agc.lock_code),
+    .track_on            (u_agc.track_on),
+    .blw_estimate        (u_blw.estimate),
+    .run_flag            (u_run.run_flag),
+    .holdoff_count       (u_run.holdoff_count)
 );
