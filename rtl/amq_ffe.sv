@@ -25,21 +25,22 @@ module amq_ffe
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
 
-  coef_t                          coef              [    FFE_TAPS];
-  coef_t                          preset_coef       [    FFE_TAPS];
+  coef_t                          coef             [    FFE_TAPS];
+  coef_t                          preset_coef      [    FFE_TAPS];
   logic                           tap_write_hit;
   logic        [TAP_SELECT_W-1:0] tap_write_select;
   coef_t                          tap_write_coef;
-  logic                           coef_update;
-  logic        [TAP_SELECT_W-1:0] coef_update_tap;
-  coef_t                          coef_update_value;
+  logic signed [   FFE_ACC_W-1:0] coef_acc         [    FFE_TAPS];
+  logic        [    FFE_TAPS-1:0] coef_update;
+  logic signed [   FFE_ACC_W-1:0] coef_update_acc;
+  logic                           coef_clip;
 
   logic        [    FFE_TAPS-1:0] tap_live;
-  sample_t                        sample_operand    [    FFE_TAPS];
-  logic signed [   PRODUCT_W-1:0] product           [    FFE_TAPS];
+  sample_t                        sample_operand   [    FFE_TAPS];
+  logic signed [   PRODUCT_W-1:0] product          [    FFE_TAPS];
   logic        [    FFE_TAPS-1:0] product_active;
   logic        [    FFE_TAPS-1:0] product_enable;
-  logic signed [     CHAIN_W-1:0] chain             [1:FFE_TAPS-1];
+  logic signed [     CHAIN_W-1:0] chain            [1:FFE_TAPS-1];
   logic        [    FFE_TAPS-1:1] chain_active;
   logic        [    FFE_TAPS-1:1] chain_enable;
 
@@ -52,33 +53,52 @@ module amq_ffe
   logic                           equalized_clip;
 
   // Decode software tap writes
-  assign tap_write_hit     = regbus.tap_write && (regbus.tap_index < TAP_INDEX_W'(FFE_TAPS));
-  assign tap_write_select  = regbus.tap_index[TAP_SELECT_W-1:0];
-  assign tap_write_coef    = $signed(regbus.tap_data);
+  assign tap_write_hit    = regbus.tap_write && (regbus.tap_index < TAP_INDEX_W'(FFE_TAPS));
+  assign tap_write_select = regbus.tap_index[TAP_SELECT_W-1:0];
+  assign tap_write_coef   = $signed(regbus.tap_data);
 
   // Select the preset row
-  assign preset_coef       = amq_preset_pkg::PRESET_FFE[ctrl.preset_class];
-
-  // Hold the update port idle, since no LMS engine is present
-  assign coef_update       = 1'b0;
-  assign coef_update_tap   = '0;
-  assign coef_update_value = '0;
+  assign preset_coef      = amq_preset_pkg::PRESET_FFE[ctrl.preset_class];
 
   amq_ffe_coef u_coef (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (ctrl.preset_load),
-      .load_coef  (preset_coef),
-      .write      (tap_write_hit),
-      .write_tap  (tap_write_select),
-      .write_coef (tap_write_coef),
-      .update     (coef_update),
-      .update_tap (coef_update_tap),
-      .update_coef(coef_update_value),
-      .coef       (coef)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (ctrl.preset_load),
+      .load_coef (preset_coef),
+      .write     (tap_write_hit),
+      .write_tap (tap_write_select),
+      .write_coef(tap_write_coef),
+      .update    (coef_update),
+      .update_acc(coef_update_acc),
+      .acc       (coef_acc),
+      .coef      (coef)
   );
 
   assign regbus.ffe_coef = coef;
+
+  // Adapt one tap per usable strobe. Any accepted tap write flushes the
+  // engine, because a DFE tap or the level changes the error as well.
+  amq_ffe_lms u_lms (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sample      (sample.x),
+      .error_usable(dec.valid && dec.adapt_ok),
+      .error       (dec.error),
+      .strobe      (ctrl.strobe),
+      .adapt       (ctrl.adapt_eq),
+      .gear        (ctrl.gear),
+      .mu_acq      (regbus.cfg.mu_ffe_acq),
+      .mu_track    (regbus.cfg.mu_ffe_track),
+      .freeze      (regbus.cfg.freeze),
+      .load        (ctrl.preset_load),
+      .write       (regbus.tap_write),
+      .init        (ctrl.init),
+      .tap_live    (tap_live),
+      .acc         (coef_acc),
+      .update      (coef_update),
+      .update_acc  (coef_update_acc),
+      .clip        (coef_clip)
+  );
 
   // Form one product per tap
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_product
@@ -159,6 +179,6 @@ module amq_ffe
   assign eq_out.data = equalized;
 
   // Flag coefficient saturation, then output saturation
-  assign regbus.sat_ffe = {1'b0, equalized_clip};
+  assign regbus.sat_ffe = {coef_clip, equalized_clip};
 
 endmodule
