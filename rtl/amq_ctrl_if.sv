@@ -55,7 +55,7 @@ interface amq_ctrl_if;
 
   modport tr(
       input state, input gear, input tr_hold_start, input tr_run, input preset_load,
-      input preset_class, input init);
+      input preset_class, input init, input run_active);
 
   modport rfi(
       input state, input gear, input preset_load, input init, input cells_free,

@@ -34,6 +34,7 @@ module amq_tr
   logic        [SHIFT_W-1:0] ki;
   logic        [       15:0] hold_count;
   logic                      hold;
+  logic                      ignore;
   logic                      beta_write;
   logic                      beta_enable;
   logic        [ BETA_W-1:0] beta_next;
@@ -70,6 +71,10 @@ module amq_tr
 
   assign hold = hold_count != '0;
 
+  // Drop the detector in a hold and while the front end flags a long run. A run
+  // of one level leaves z at zero but the bias term at beta x a on every symbol.
+  assign ignore = hold || ctrl.run_active;
+
   // Load beta from the preset or a software write, preset first
   assign beta_write = regbus.tap_write && (regbus.tap_index == TAP_INDEX_W'(TAP_BETA));
   assign beta_enable = ctrl.preset_load || beta_write;
@@ -88,6 +93,7 @@ module amq_tr
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (running),
+      .ignore      (ignore),
       .x           (sample.x),
       .dec_valid   (dec.valid),
       .dec_symbol  (dec.symbol),
@@ -108,7 +114,7 @@ module amq_tr
       .clk      (clk),
       .rst_n    (rst_n),
       .enable   (running),
-      .hold     (hold),
+      .ignore   (ignore),
       .z        (z),
       .z_valid  (z_valid),
       .kp       (kp),

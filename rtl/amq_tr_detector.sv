@@ -9,6 +9,7 @@ module amq_tr_detector
     input  logic                     clk,
     input  logic                     rst_n,
     input  logic                     enable,
+    input  logic                     ignore,
     input  sample_t                  x,
     input  logic                     dec_valid,
     input  symbol_t                  dec_symbol,
@@ -22,11 +23,18 @@ module amq_tr_detector
   // delays x by one cycle less, and the register behind it makes up the rest.
   localparam int RING_DEPTH = ERROR_DELAY - 1;
   localparam int POINTER_W = $clog2(RING_DEPTH);
+  localparam int FILL_CYCLES = ERROR_DELAY + 1;
+  localparam int FILL_W = $clog2(FILL_CYCLES + 1);
   localparam int X_ALIGN = Z_FRAC - SAMPLE_FRAC;
   localparam int PRODUCT_W = BETA_W + 1 + SAMPLE_W;
   localparam int PRODUCT_SHIFT = BETA_FRAC + SAMPLE_FRAC - Z_FRAC;
   localparam int BIAS_W = PRODUCT_W - PRODUCT_SHIFT;
   localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(1) << (PRODUCT_SHIFT - 1);
+
+  logic                        advance;
+  logic        [   FILL_W-1:0] fill;
+  logic                        fill_enable;
+  logic                        primed;
 
   sample_t                     ring            [RING_DEPTH];
   logic        [POINTER_W-1:0] pointer;
@@ -45,16 +53,28 @@ module amq_tr_detector
   logic signed [      Z_W-1:0] z_sum;
   logic                        use_symbol;
 
-  // Write one ring entry per cycle
+  // Stop the sample pipeline while the loop is off, in a hold or in a long run
+  assign advance = enable && !ignore;
+
+  // Count the restart fill. Until it is complete the ring and the taps behind
+  // it still hold samples from before the stop.
+  assign primed = fill == FILL_W'(FILL_CYCLES);
+  assign fill_enable = advance ? !primed : (fill != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) fill <= '0;
+    else if (fill_enable) fill <= advance ? fill + 1'b1 : '0;
+  end
+
+  // Write one ring entry per running cycle
   always_ff @(posedge clk) begin
     if (!rst_n) pointer <= '0;
-    else if (pointer == POINTER_W'(RING_DEPTH - 1)) pointer <= '0;
-    else pointer <= pointer + 1'b1;
+    else if (advance) pointer <= (pointer == POINTER_W'(RING_DEPTH - 1)) ? '0 : pointer + 1'b1;
   end
 
   for (genvar k = 0; k < RING_DEPTH; k++) begin : g_ring
     always_ff @(posedge clk) begin
-      if (pointer == POINTER_W'(k)) ring[k] <= x;
+      if (advance && pointer == POINTER_W'(k)) ring[k] <= x;
     end
   end
 
@@ -66,10 +86,12 @@ module amq_tr_detector
   assign product_rounded = product + ROUND_HALF;
 
   always_ff @(posedge clk) begin
-    x_main      <= x_aligned;
-    x_last      <= x_main;
-    bias        <= BIAS_W'(product_rounded >>> PRODUCT_SHIFT);
-    symbol_last <= dec_symbol;
+    if (advance) begin
+      x_main      <= x_aligned;
+      x_last      <= x_main;
+      bias        <= BIAS_W'(product_rounded >>> PRODUCT_SHIFT);
+      symbol_last <= dec_symbol;
+    end
   end
 
   // Form the three terms, each a sign choice on a ternary symbol
@@ -98,7 +120,7 @@ module amq_tr_detector
 
   // The sum stays below 16 in magnitude, so s4.11 holds it without clipping
   assign z_sum = main_term - last_term - bias_term;
-  assign use_symbol = enable && dec_valid && dec_adapt_ok;
+  assign use_symbol = advance && primed && dec_valid && dec_adapt_ok;
 
   always_ff @(posedge clk) begin
     if (use_symbol) z <= z_sum;

@@ -13,7 +13,7 @@ module amq_tr_loop
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      enable,
-    input  logic                      hold,
+    input  logic                      ignore,
     input  logic signed [    Z_W-1:0] z,
     input  logic                      z_valid,
     input  logic        [SHIFT_W-1:0] kp,
@@ -115,7 +115,7 @@ module amq_tr_loop
       increment_valid <= 1'b0;
       increment_clip  <= 1'b0;
     end else begin
-      increment_valid <= z_valid;
+      increment_valid <= z_valid && enable && !ignore;
       increment_clip  <= z_valid && (p_high || p_low || i_high || i_low);
     end
   end
@@ -124,8 +124,9 @@ module amq_tr_loop
   assign lead_up = !lead[LEAD_W-1] && (lead[LEAD_W-2:PI_FRAC] != '0);
   assign lead_down = lead[LEAD_W-1];
 
-  // Turn the phase by the frequency and the proportional step
-  assign apply = enable && increment_valid && !hold;
+  // Turn the phase by the frequency and the proportional step. A hold or a long
+  // run also drops the increments still in flight.
+  assign apply = enable && increment_valid && !ignore;
   assign turn = frequency[TR_FREQ_W-1:TR_FREQ_FRAC-PI_FRAC];
 
   always_comb begin

@@ -2,7 +2,9 @@
 
 module amq_tr_checker
   import amq_pkg::*;
-(
+#(
+    parameter int LEAD_W = PI_FRAC + 4
+) (
     input logic                          clk,
     input logic                          rst_n,
     input logic                          tr_en,
@@ -11,6 +13,7 @@ module amq_tr_checker
     input logic                          hold_start,
     input logic        [           15:0] hold_len,
     input logic                          hold,
+    input logic                          run_active,
     input logic                          preset_load,
     input logic        [    CLASS_W-1:0] preset_class,
     input logic                          tap_write,
@@ -19,24 +22,34 @@ module amq_tr_checker
     input logic        [     BETA_W-1:0] beta,
     input logic        [       PI_W-1:0] pi_code,
     input logic        [       PI_W-1:0] regbus_pi_code,
-    input logic signed [  TR_FREQ_W-1:0] frequency
+    input logic signed [  TR_FREQ_W-1:0] frequency,
+    input logic signed [     LEAD_W-1:0] lead
 );
 
   localparam logic signed [TR_FREQ_W-1:0] FREQ_BOUND = TR_FREQ_W'(1) <<< (TR_FREQ_FRAC - 4);
+  localparam int FREE_W = LEAD_W + 2;
+  localparam logic signed [FREE_W-1:0] LEAD_MAX = FREE_W'({1'b0, {(LEAD_W - 1) {1'b1}}});
+  localparam logic signed [FREE_W-1:0] LEAD_MIN = -LEAD_MAX - 1;
 
-  logic              running;
-  logic              started;
-  logic              rst_n_last;
-  logic [  PI_W-1:0] code_last;
-  logic [  PI_W-1:0] code_change;
-  logic              code_known;
-  logic              code_step_legal;
-  logic [       7:0] interval_last;
-  logic [       7:0] since_change;
-  logic              gap_legal;
-  logic [      15:0] hold_remaining;
-  logic              beta_write;
-  logic [BETA_W-1:0] beta_expected;
+  logic                        running;
+  logic                        started;
+  logic                        rst_n_last;
+  logic        [     PI_W-1:0] code_last;
+  logic        [     PI_W-1:0] code_change;
+  logic                        code_known;
+  logic                        code_step_legal;
+  logic        [          7:0] interval_last;
+  logic        [          7:0] since_change;
+  logic                        gap_legal;
+  logic        [         15:0] hold_remaining;
+  logic                        beta_write;
+  logic        [   BETA_W-1:0] beta_expected;
+  logic signed [   LEAD_W-1:0] lead_last;
+  logic signed [TR_FREQ_W-1:0] frequency_last;
+  logic signed [   FREE_W-1:0] code_step;
+  logic signed [   FREE_W-1:0] free_sum;
+  logic signed [   LEAD_W-1:0] lead_free;
+  logic                        free_running;
 
   assign running    = tr_en && tr_run;
   assign beta_write = tap_write && tap_index == TAP_INDEX_W'(TAP_BETA);
@@ -45,10 +58,12 @@ module amq_tr_checker
   initial started = 1'b0;
 
   always @(posedge clk) begin
-    started       <= 1'b1;
-    rst_n_last    <= rst_n;
-    code_last     <= pi_code;
-    interval_last <= interval;
+    started        <= 1'b1;
+    rst_n_last     <= rst_n;
+    code_last      <= pi_code;
+    interval_last  <= interval;
+    lead_last      <= lead;
+    frequency_last <= frequency;
   end
 
   assign code_change = pi_code - code_last;
@@ -70,6 +85,24 @@ module amq_tr_checker
     else if (hold_start) hold_remaining <= hold_len;
     else if (hold_remaining != '0) hold_remaining <= hold_remaining - 1'b1;
   end
+
+  // Phase without a detector update: the frequency turn less the PI step taken
+  always_comb begin
+    if (code_change == PI_W'(1)) code_step = FREE_W'(1) <<< PI_FRAC;
+    else if (code_change == {PI_W{1'b1}}) code_step = -(FREE_W'(1) <<< PI_FRAC);
+    else code_step = '0;
+  end
+
+  assign free_sum = FREE_W'(lead_last) + FREE_W'(frequency_last >>> (TR_FREQ_FRAC - PI_FRAC)) -
+      code_step;
+
+  always_comb begin
+    if (free_sum > LEAD_MAX) lead_free = LEAD_W'(LEAD_MAX);
+    else if (free_sum < LEAD_MIN) lead_free = LEAD_W'(LEAD_MIN);
+    else lead_free = LEAD_W'(free_sum);
+  end
+
+  assign free_running = frequency == frequency_last && lead == lead_free;
 
   // Predict beta: preset first, then a software write, else kept
   always @(posedge clk) begin
@@ -98,9 +131,13 @@ module amq_tr_checker
   a_frequency_holds_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !running |=> $stable(frequency));
 
-  // The hold ignores the detector, so the frequency stands still
-  a_frequency_holds_in_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) hold |=> $stable(frequency));
+  // A hold or a flagged long run takes no detector update, and the frequency
+  // still turns the phase
+  a_no_update_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) running && hold |=> free_running);
+
+  a_no_update_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) running && run_active |=> free_running);
 
   a_frequency_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,7 +155,9 @@ module amq_tr_checker
 
 endmodule
 
-bind amq_tr amq_tr_checker u_tr_checker (
+bind amq_tr amq_tr_checker #(
+    .LEAD_W(TR_LEAD_W)
+) u_tr_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .tr_en         (regbus.cfg.tr_en),
@@ -127,6 +166,7 @@ bind amq_tr amq_tr_checker u_tr_checker (
     .hold_start    (ctrl.tr_hold_start),
     .hold_len      (regbus.cfg.tr_hold_len),
     .hold          (regbus.tr_hold),
+    .run_active    (ctrl.run_active),
     .preset_load   (ctrl.preset_load),
     .preset_class  (ctrl.preset_class),
     .tap_write     (regbus.tap_write),
@@ -135,5 +175,6 @@ bind amq_tr amq_tr_checker u_tr_checker (
     .beta          (regbus.beta),
     .pi_code       (pi_code),
     .regbus_pi_code(regbus.pi_code),
-    .frequency     (u_loop.frequency)
+    .frequency     (u_loop.frequency),
+    .lead          (u_loop.lead)
 );
