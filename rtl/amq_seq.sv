@@ -5,62 +5,91 @@ module amq_seq
 (
     input  logic           clk,
     input  logic           rst_n,
+           amq_dec_if.sink dec,
            amq_ctrl_if.seq ctrl,
            amq_reg_if.seq  regbus,
     output logic           lock
 );
 
-  state_e               state;
-  state_e               state_next;
-  logic                 state_change;
-  logic                 enter_idle;
-  logic                 leave_track;
-  logic                 enter_track;
-  logic                 signal_lost;
-  logic                 idle_request;
+  state_e                  state;
+  state_e                  state_next;
+  logic                    state_change;
+  logic                    enter_idle;
+  logic                    leave_track;
+  logic                    enter_track;
+  logic                    signal_lost;
+  logic                    idle_request;
 
-  logic                 load_preset;
-  logic                 start_round;
-  logic   [CLASS_W-1:0] gain_class;
-  logic   [CLASS_W-1:0] class_next;
-  logic   [CLASS_W-1:0] next_retry_class;
-  logic   [CLASS_W-1:0] cable_class;
-  logic   [CLASS_W-1:0] first_class;
-  logic                 classes_exhausted;
+  logic                    load_preset;
+  logic                    start_round;
+  logic      [CLASS_W-1:0] gain_class;
+  logic      [CLASS_W-1:0] class_next;
+  logic      [CLASS_W-1:0] next_retry_class;
+  logic      [CLASS_W-1:0] cable_class;
+  logic      [CLASS_W-1:0] first_class;
+  logic                    classes_exhausted;
 
-  logic                 restart_counters;
-  logic                 dwell_condition;
-  logic   [DWELL_W-1:0] dwell_limit;
-  logic   [DWELL_W-1:0] dwell_count;
-  logic   [DWELL_W-1:0] dwell_count_plus;
-  logic   [DWELL_W-1:0] dwell_count_next;
-  logic                 dwell_count_enable;
-  logic                 dwell_done;
+  logic                    restart_counters;
+  logic                    dwell_condition;
+  logic      [DWELL_W-1:0] dwell_limit;
+  logic      [DWELL_W-1:0] dwell_count;
+  logic      [DWELL_W-1:0] dwell_count_plus;
+  logic      [DWELL_W-1:0] dwell_count_next;
+  logic                    dwell_count_enable;
+  logic                    dwell_done;
 
-  logic   [DWELL_W-1:0] symbols_in_state;
-  logic   [DWELL_W-1:0] symbols_in_state_plus;
-  logic                 symbols_in_state_enable;
-  logic                 blind_timeout_hit;
-  logic                 settled;
+  logic      [DWELL_W-1:0] symbols_in_state;
+  logic      [DWELL_W-1:0] symbols_in_state_plus;
+  logic                    symbols_in_state_enable;
+  logic                    blind_timeout_hit;
+  logic                    settled;
 
-  logic   [        7:0] decimation_count;
-  logic   [        8:0] decimation_count_plus;
-  logic                 decimation_wrap;
-  logic                 decimation_enable;
-  logic                 strobe;
+  logic      [        7:0] decimation_count;
+  logic      [        8:0] decimation_count_plus;
+  logic                    decimation_wrap;
+  logic                    decimation_enable;
+  logic                    strobe;
 
-  logic                 adapting_state;
-  logic                 adapt_allowed;
-  logic                 agc_track;
-  logic                 retrain_pulse;
+  logic                    adapting_state;
+  logic                    adapt_allowed;
+  logic                    agc_track;
+  logic                    retrain_pulse;
 
-  // Inputs kept for the prune policy
-  logic                 unused_inputs;
+  logic                    activity_clear;
+  logic                    activity_low;
+  logic                    activity_ok;
+  logic                    activity_lost;
 
-  assign unused_inputs = ^{ctrl.agc_step, ctrl.blw_fast, ctrl.burst};
+  logic                    prune_enable;
+  logic                    prune_start;
+  logic                    prune_pass;
+  tap_mask_t               live_mask;
 
-  // Return to IDLE
-  assign signal_lost = (state != ST_IDLE) && !ctrl.signal_detect;
+  // The BLW gear and the rest of the broadcast are not needed here
+  logic                    unused_inputs;
+
+  assign unused_inputs = ^{ctrl.blw_fast, dec.slicer_in, dec.error, dec.erase, dec.adapt_ok,
+                           dec.level, regbus.level};
+
+  // Count the outer decisions of the broadcast
+  assign activity_clear = (state == ST_IDLE) || (state == ST_AGC);
+
+  amq_seq_activity u_activity (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (activity_clear),
+      .valid      (dec.valid),
+      .symbol     (dec.symbol),
+      .dwell      (regbus.cfg.activity_dwell),
+      .minimum    (regbus.cfg.activity_min),
+      .window_low (activity_low),
+      .activity_ok(activity_ok)
+  );
+
+  // Return to IDLE on signal detect loss or on a window of too few outer decisions
+  assign activity_lost = activity_low &&
+      ((state == ST_TRAIN) || (state == ST_TRACK) || (state == ST_MANUAL));
+  assign signal_lost = (state != ST_IDLE) && (!ctrl.signal_detect || activity_lost);
   assign idle_request = !regbus.cfg.enable || regbus.restart || signal_lost ||
       ((state == ST_MANUAL) && !regbus.cfg.manual);
 
@@ -151,7 +180,7 @@ module amq_seq
         end
 
         ST_BLIND: begin
-          if (dwell_done) begin
+          if (dwell_done && activity_ok) begin
             state_next = ST_TRAIN;
           end else if (blind_timeout_hit) begin
             if (classes_exhausted) begin
@@ -164,7 +193,7 @@ module amq_seq
         end
 
         ST_TRAIN: begin
-          if (dwell_done) begin
+          if (dwell_done && activity_ok) begin
             state_next = ST_TRACK;
           end
         end
@@ -205,7 +234,8 @@ module amq_seq
   end
 
   assign dwell_count_enable = restart_counters || dwell_condition || (dwell_count != '0);
-  assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) || (state == ST_TRACK);
+  assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) ||
+      ((state == ST_TRACK) && !settled);
 
   // Decimate the strobe in TRACK once settled, a decimation of 0 acts as 1
   assign decimation_count_plus = {1'b0, decimation_count} + 9'd1;
@@ -285,13 +315,40 @@ module amq_seq
       lock <= state_next == ST_TRACK;
       ctrl.init <= enter_idle;
       ctrl.preset_load <= load_preset;
-      ctrl.tr_hold_start <= load_preset || enter_track;
+      ctrl.tr_hold_start <= load_preset || enter_track || prune_pass;
       regbus.ev_lock_gained <= enter_track;
       regbus.ev_lock_lost <= leave_track;
       regbus.ev_signal_lost <= signal_lost;
       regbus.ev_retrain <= retrain_pulse;
     end
   end
+
+  // Prune once per TRACK entry after the settle dwell. Leaving TRACK or
+  // clearing PRUNE_EN brings every tap back.
+  assign prune_enable = (state_next == ST_TRACK) && regbus.cfg.prune_en;
+  assign prune_start  = (state == ST_TRACK) && settled;
+
+  amq_seq_prune u_prune (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enable        (prune_enable),
+      .start         (prune_start),
+      .ffe_coef      (regbus.ffe_coef),
+      .dfe_coef      (regbus.dfe_coef),
+      .mse           (regbus.mse),
+      .threshold     (regbus.cfg.prune_thr),
+      .threshold_step(regbus.cfg.prune_thr_step),
+      .guard         (regbus.cfg.prune_guard),
+      .window        (regbus.cfg.prune_window),
+      .backoff       (regbus.cfg.prune_backoff),
+      .hold_length   (regbus.cfg.tr_hold_len),
+      .hold_start    (ctrl.tr_hold_start),
+      .cell_pullin   (|ctrl.cell_pullin),
+      .agc_step      (ctrl.agc_step),
+      .burst         (ctrl.burst),
+      .live_mask     (live_mask),
+      .pass          (prune_pass)
+  );
 
   // Equalizer adaptation permission
   assign adapting_state = (state == ST_BLIND) || (state == ST_TRAIN) || (state == ST_TRACK);
@@ -305,7 +362,7 @@ module amq_seq
   assign ctrl.adapt_eq = adapt_allowed;
   assign ctrl.adapt_level = adapt_allowed;
   assign ctrl.preset_class = cable_class;
-  assign ctrl.live_mask = '1;
+  assign ctrl.live_mask = live_mask;
   assign ctrl.tr_run = adapting_state || (state == ST_MANUAL);
   assign ctrl.agc_run = state == ST_AGC;
   assign ctrl.agc_track = agc_track;

@@ -3,21 +3,47 @@
 module amq_seq_checker
   import amq_pkg::*;
 (
-    input logic   clk,
-    input logic   rst_n,
-    input state_e state,
-    input gear_e  gear,
-    input logic   lock,
-    input logic   init,
-    input logic   restart,
-    input logic   preset_load,
-    input logic   blind_timeout_hit,
-    input logic   tr_hold_start,
-    input logic   dec_enable,
-    input logic   cells_free,
-    input logic   ev_lock_gained,
-    input logic   ev_lock_lost,
-    input logic   ev_retrain
+    input logic                    clk,
+    input logic                    rst_n,
+    input state_e                  state,
+    input gear_e                   gear,
+    input logic                    lock,
+    input logic                    init,
+    input logic                    restart,
+    input logic                    preset_load,
+    input logic                    blind_timeout_hit,
+    input logic                    tr_hold_start,
+    input logic                    dec_enable,
+    input logic                    cells_free,
+    input logic                    ev_lock_gained,
+    input logic                    ev_lock_lost,
+    input logic                    ev_signal_lost,
+    input logic                    ev_retrain,
+    // adaptation gating
+    input logic                    strobe,
+    input logic                    adapt_eq,
+    input logic                    adapt_level,
+    input logic                    freeze,
+    input logic                    run_active,
+    input logic      [  CELLS-1:0] cell_pullin,
+    // alarm
+    input mse_t                    mse,
+    input mse_t                    mse_alarm,
+    input logic      [DWELL_W-1:0] alarm_dwell,
+    // activity
+    input logic                    activity_ok,
+    input logic                    activity_low,
+    // pruning
+    input logic                    prune_en,
+    input tap_mask_t               live_mask,
+    input logic                    prune_pass,
+    input logic                    check_end,
+    input logic                    check_fail,
+    input logic                    agc_step,
+    input logic                    burst,
+    input logic      [       15:0] hold_length,
+    input logic      [DWELL_W-1:0] prune_window,
+    input mse_t                    prune_guard
 );
 
   function automatic logic legal_transition(state_e from, state_e to);
@@ -33,25 +59,98 @@ module amq_seq_checker
     endcase
   endfunction
 
-  state_e previous_state;
-  logic   previous_restart;
-  logic   previous_timeout;
-  logic   entered_idle;
-  logic   entered_blind;
-  logic   entered_track;
-  logic   left_track;
+  state_e                previous_state;
+  logic                  previous_restart;
+  logic                  previous_timeout;
+  logic                  previous_activity_ok;
+  logic                  previous_prune_pass;
+  logic                  previous_check_fail;
+  logic                  previous_prune_en;
+  tap_mask_t             previous_live_mask;
+  logic                  entered_idle;
+  logic                  entered_blind;
+  logic                  entered_track;
+  logic                  left_track;
+
+  // Alarm run and its bound
+  logic      [DWELL_W:0] alarm_run;
+  logic      [DWELL_W:0] alarm_run_plus;
+  logic      [DWELL_W:0] alarm_limit;
+  logic                  alarm_condition;
+  logic                  alarm_due;
+
+  // Prune window, counted here from the disturbances themselves
+  logic      [     15:0] hold_count;
+  logic                  window_void;
+  logic                  window_clean;
+  logic      [DWELL_W:0] clean_count;
+  logic      [DWELL_W:0] clean_count_plus;
+  logic      [DWELL_W:0] window_limit;
+  logic      [  MSE_W:0] pass_limit;
+  tap_mask_t             pruned_taps;
+  tap_mask_t             taps_back;
+  logic                  stays_in_policy;
 
   // Keep the previous cycle
   always_ff @(posedge clk) begin
-    previous_state   <= state;
-    previous_restart <= restart;
-    previous_timeout <= blind_timeout_hit;
+    previous_state       <= state;
+    previous_restart     <= restart;
+    previous_timeout     <= blind_timeout_hit;
+    previous_activity_ok <= activity_ok;
+    previous_prune_pass  <= prune_pass;
+    previous_check_fail  <= check_fail;
+    previous_prune_en    <= prune_en;
+    previous_live_mask   <= live_mask;
   end
 
   assign entered_idle = (state == ST_IDLE) && ((previous_state != ST_IDLE) || previous_restart);
   assign entered_blind = (state == ST_BLIND) && (previous_state != ST_BLIND);
   assign entered_track = (state == ST_TRACK) && (previous_state != ST_TRACK);
   assign left_track = (state != ST_TRACK) && (previous_state == ST_TRACK);
+
+  // Count consecutive TRACK symbols above the alarm threshold
+  assign alarm_condition = (state == ST_TRACK) && (mse > mse_alarm);
+  assign alarm_run_plus = alarm_run + (DWELL_W + 1)'(1);
+  assign alarm_limit = (alarm_dwell == '0) ? (DWELL_W + 1)'(1) : {1'b0, alarm_dwell};
+  assign alarm_due = alarm_condition && (alarm_run_plus >= alarm_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !alarm_condition) alarm_run <= '0;
+    else if (!alarm_run_plus[DWELL_W]) alarm_run <= alarm_run_plus;
+  end
+
+  // Follow the timing hold and count clean window symbols since the last pass or void
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_count <= '0;
+    else if (tr_hold_start) hold_count <= hold_length;
+    else if (hold_count != '0) hold_count <= hold_count - 16'd1;
+  end
+
+  assign window_void = (|cell_pullin) || agc_step || tr_hold_start || (hold_count != '0);
+  assign window_clean = !window_void && !burst;
+  assign clean_count_plus = clean_count + (DWELL_W + 1)'(1);
+  assign window_limit = (prune_window == '0) ? (DWELL_W + 1)'(1) : {1'b0, prune_window};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || prune_pass || window_void) clean_count <= '0;
+    else if (window_clean && !clean_count_plus[DWELL_W]) clean_count <= clean_count_plus;
+  end
+
+  // Record the taps and the MSE limit of each pass
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pruned_taps <= '0;
+      pass_limit  <= '0;
+    end else if (prune_pass) begin
+      pass_limit <= {1'b0, mse} + {1'b0, prune_guard};
+    end else if (previous_prune_pass) begin
+      pruned_taps <= previous_live_mask & ~live_mask;
+    end
+  end
+
+  assign taps_back = live_mask & ~previous_live_mask;
+  assign stays_in_policy = (state == ST_TRACK) && (previous_state == ST_TRACK) && prune_en &&
+      previous_prune_en;
 
   // State encoding and transitions
   a_state_known :
@@ -68,6 +167,14 @@ module amq_seq_checker
   a_gear_in_track :
   assert property (@(posedge clk) disable iff (!rst_n) (gear == GEAR_TRACK) == (state == ST_TRACK));
 
+  // Retrain at the end of the alarm dwell at the latest
+  a_retrain_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alarm_due |=> state inside {ST_BLIND, ST_IDLE});
+
+  a_retrain_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_retrain |-> previous_state == ST_TRACK);
+
   // Preset load only on entering BLIND or on a BLIND timeout
   a_preset_load_where :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -80,10 +187,10 @@ module amq_seq_checker
   a_init_on_idle_entry :
   assert property (@(posedge clk) disable iff (!rst_n) init == entered_idle);
 
-  // Timing hold on every preset load and on the gear change into TRACK
+  // Timing hold on every preset load, the gear change into TRACK and every prune pass
   a_hold_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tr_hold_start == (preset_load || entered_track));
+    tr_hold_start == (preset_load || entered_track || previous_prune_pass));
 
   // Lock and retrain events
   a_lock_gained :
@@ -104,6 +211,57 @@ module amq_seq_checker
   a_cells_free :
   assert property (@(posedge clk) disable iff (!rst_n) cells_free == (state == ST_IDLE));
 
+  // Update strobe and adaptation gating
+  a_strobe_outside_track :
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_TRACK |-> strobe);
+
+  a_adapt_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    freeze || run_active || (|cell_pullin) || !(state inside {ST_BLIND, ST_TRAIN, ST_TRACK})
+        |-> !adapt_eq && !adapt_level);
+
+  // Handover and lock need an active last window, a low window in a valid state drops the link
+  a_handover_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_TRAIN) && (previous_state == ST_BLIND) |-> previous_activity_ok);
+
+  a_lock_active :
+  assert property (@(posedge clk) disable iff (!rst_n) entered_track |-> previous_activity_ok);
+
+  a_activity_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    activity_low && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
+        (state == ST_IDLE) && ev_signal_lost);
+
+  // Every tap live outside TRACK, the cursor always
+  a_live_outside_track :
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_TRACK |-> live_mask == '1);
+
+  a_cursor_live :
+  assert property (@(posedge clk) disable iff (!rst_n) live_mask[FFE_CURSOR]);
+
+  // A check decides only after a full window of clean symbols, none of them void
+  a_check_full_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_end |-> window_clean && (clean_count_plus >= window_limit));
+
+  a_check_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_end |-> check_fail == ({1'b0, mse} > pass_limit));
+
+  // Taps come back inside TRACK only on a failed check, and exactly those of the pass
+  a_restore_on_fail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stays_in_policy && (taps_back != '0) |-> previous_check_fail);
+
+  a_restore_pass_taps :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stays_in_policy && previous_check_fail |-> taps_back == pruned_taps);
+
+  a_prune_live_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    previous_prune_pass |-> (live_mask & ~previous_live_mask) == '0);
+
 endmodule
 
 bind amq_seq amq_seq_checker u_seq_checker (
@@ -121,5 +279,27 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .cells_free       (ctrl.cells_free),
     .ev_lock_gained   (regbus.ev_lock_gained),
     .ev_lock_lost     (regbus.ev_lock_lost),
-    .ev_retrain       (regbus.ev_retrain)
+    .ev_signal_lost   (regbus.ev_signal_lost),
+    .ev_retrain       (regbus.ev_retrain),
+    .strobe           (ctrl.strobe),
+    .adapt_eq         (ctrl.adapt_eq),
+    .adapt_level      (ctrl.adapt_level),
+    .freeze           (regbus.cfg.freeze),
+    .run_active       (ctrl.run_active),
+    .cell_pullin      (ctrl.cell_pullin),
+    .mse              (regbus.mse),
+    .mse_alarm        (regbus.cfg.mse_alarm),
+    .alarm_dwell      (regbus.cfg.alarm_dwell),
+    .activity_ok      (activity_ok),
+    .activity_low     (activity_low),
+    .prune_en         (regbus.cfg.prune_en),
+    .live_mask        (ctrl.live_mask),
+    .prune_pass       (prune_pass),
+    .check_end        (u_prune.check_end),
+    .check_fail       (u_prune.check_fail),
+    .agc_step         (ctrl.agc_step),
+    .burst            (ctrl.burst),
+    .hold_length      (regbus.cfg.tr_hold_len),
+    .prune_window     (regbus.cfg.prune_window),
+    .prune_guard      (regbus.cfg.prune_guard)
 );
