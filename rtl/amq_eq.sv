@@ -40,6 +40,7 @@ module amq_eq
   amq_dec_if dec ();
   amq_ctrl_if ctrl ();
   amq_reg_if regbus ();
+  amq_cell_if cells ();
 
   // Front end
   amq_fe u_fe (
@@ -73,6 +74,7 @@ module amq_eq
       .dec       (dec),
       .ctrl      (ctrl),
       .regbus    (regbus),
+      .cells     (cells),
       .tone0_freq(tone0_freq),
       .tone0_lock(tone0_lock),
       .tone1_freq(tone1_freq),
@@ -104,14 +106,21 @@ module amq_eq
       .pi_code(pi_code)
   );
 
-  // Tone acquisition is not built yet, so the scan reads idle
-  assign regbus.acq_busy = 1'b0;
-  assign regbus.sat_acq  = 1'b0;
+  // Tone acquisition
+  amq_acq u_acq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .dec   (dec),
+      .ctrl  (ctrl),
+      .regbus(regbus),
+      .cells (cells)
+  );
 
   // Sequencer
   amq_seq u_seq (
       .clk   (clk),
       .rst_n (rst_n),
+      .dec   (dec),
       .ctrl  (ctrl),
       .regbus(regbus),
       .lock  (lock)

@@ -3,46 +3,145 @@
 module amq_rfi
   import amq_pkg::*;
 (
-    input  logic         clk,
-    input  logic         rst_n,
-    amq_eq_if.sink       eq_in,
-    amq_eq_if.source     eq_out,
-    amq_dec_if.sink      dec,
-    amq_ctrl_if.rfi      ctrl,
-    amq_reg_if.rfi       regbus,
-    output logic [NCO_W-1:0] tone0_freq,
-    output logic         tone0_lock,
-    output logic [NCO_W-1:0] tone1_freq,
-    output logic         tone1_lock
+    input  logic                        clk,
+    input  logic                        rst_n,
+           amq_eq_if.sink               eq_in,
+           amq_eq_if.source             eq_out,
+           amq_dec_if.sink              dec,
+           amq_ctrl_if.rfi              ctrl,
+           amq_reg_if.rfi               regbus,
+           amq_cell_if.rfi              cells,
+    output logic            [NCO_W-1:0] tone0_freq,
+    output logic                        tone0_lock,
+    output logic            [NCO_W-1:0] tone1_freq,
+    output logic                        tone1_lock
 );
 
-  // Canceller output stage. The tone cells are not built yet, so the stage
-  // passes the FFE output through its register unchanged.
+  // v(n) waits for the broadcast of the same symbol
+  localparam int CANCELLER_DELAY = BCAST_LAT - (FE_LAT + FFE_CURSOR + FFE_LAT + RFI_LAT);
+  localparam int SUM_W = EQ_W + 2;
+  localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
+  localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
+
+  logic                      hold;
+  logic                      free_all;
+  eq_t                       estimate        [          CELLS];
+  freq_t                     freq_word       [          CELLS];
+  weight_t                   weight_re       [          CELLS];
+  weight_t                   weight_im       [          CELLS];
+  logic        [POWER_W-1:0] power           [          CELLS];
+  logic        [  CELLS-1:0] busy;
+  logic        [  CELLS-1:0] pullin;
+  logic        [  CELLS-1:0] track;
+  logic        [  CELLS-1:0] running;
+  logic        [  CELLS-1:0] retained;
+  logic        [  CELLS-1:0] lock;
+  logic        [  CELLS-1:0] acquired;
+  logic        [  CELLS-1:0] lost;
+  logic        [  CELLS-1:0] cell_clip;
+  logic        [  CELLS-1:0] duplicate;
+
+  logic signed [  SUM_W-1:0] canceller_sum;
+  logic                      canceller_high;
+  logic                      canceller_low;
+  eq_t                       canceller_value;
+  eq_t                       canceller_delay [CANCELLER_DELAY];
+
+  // Cell controls from the sequencer
+  assign hold           = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
+  assign free_all       = ctrl.cells_free || !regbus.cfg.rfi_en;
+
+  // Subtract both estimates and saturate
+  assign canceller_sum  = SUM_W'(eq_in.data) - SUM_W'(estimate[0]) - SUM_W'(estimate[1]);
+  assign canceller_high = canceller_sum > SUM_W'(EQ_MAX);
+  assign canceller_low  = canceller_sum < SUM_W'(EQ_MIN);
+
+  always_comb begin
+    if (canceller_high) canceller_value = EQ_MAX;
+    else if (canceller_low) canceller_value = EQ_MIN;
+    else canceller_value = canceller_sum[EQ_W-1:0];
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      eq_out.data <= '0;
-    end else begin
-      eq_out.data <= eq_in.data;
+    if (!rst_n) eq_out.data <= '0;
+    else eq_out.data <= canceller_value;
+  end
+
+  // Delay v(n) to its broadcast for the pull-in gradient
+  always_ff @(posedge clk) begin
+    if (|running) begin
+      canceller_delay[0] <= eq_out.data;
+      for (int k = 1; k < CANCELLER_DELAY; k++) canceller_delay[k] <= canceller_delay[k-1];
     end
   end
 
-  // Cell status while no cell exists
-  assign tone0_freq = '0;
-  assign tone0_lock = 1'b0;
-  assign tone1_freq = '0;
-  assign tone1_lock = 1'b0;
-  assign ctrl.cell_pullin = '0;
-  assign regbus.sat_rfi = 1'b0;
-  assign regbus.tone_lock = '0;
-  assign regbus.tone_busy = '0;
-  assign regbus.tone_track = '0;
-  assign regbus.ev_tone_acquired = '0;
-  assign regbus.ev_tone_lost = '0;
-
+  // Tone cells
   for (genvar index = 0; index < CELLS; index++) begin : g_cell
-    assign regbus.tone_freq[index] = '0;
-    assign regbus.tone_weight_re[index] = '0;
-    assign regbus.tone_weight_im[index] = '0;
+    amq_rfi_cell u_cell (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cfg          (regbus.cfg),
+        .free_all     (free_all),
+        .hold         (hold),
+        .preset_load  (ctrl.preset_load),
+        .handover     (cells.handover && (cells.handover_cell == index)),
+        .handover_freq(cells.handover_freq),
+        .duplicate    (duplicate[index]),
+        .canceller_out(canceller_delay[CANCELLER_DELAY-1]),
+        .slicer_error (dec.error),
+        .level        (dec.level),
+        .adapt_ok     (dec.adapt_ok),
+        .estimate     (estimate[index]),
+        .freq_word    (freq_word[index]),
+        .weight_re    (weight_re[index]),
+        .weight_im    (weight_im[index]),
+        .power        (power[index]),
+        .busy         (busy[index]),
+        .pullin       (pullin[index]),
+        .track        (track[index]),
+        .retained     (retained[index]),
+        .lock         (lock[index]),
+        .acquired     (acquired[index]),
+        .lost         (lost[index]),
+        .clip         (cell_clip[index])
+    );
+
+    assign regbus.tone_freq[index]      = freq_word[index];
+    assign regbus.tone_weight_re[index] = weight_re[index];
+    assign regbus.tone_weight_im[index] = weight_im[index];
+  end
+
+  assign running = pullin | track;
+
+  // Duplicate rule
+  amq_rfi_pair u_pair (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .dup_dist (regbus.cfg.rfi_dup_dist),
+      .dup_dwell(regbus.cfg.rfi_dup_dwell),
+      .running  (running),
+      .retained (retained),
+      .freq_word(freq_word),
+      .power    (power),
+      .duplicate(duplicate)
+  );
+
+  // Status
+  assign cells.cell_free         = ~busy;
+  assign ctrl.cell_pullin        = pullin;
+  assign regbus.tone_lock        = lock;
+  assign regbus.tone_busy        = busy;
+  assign regbus.tone_track       = track;
+  assign regbus.ev_tone_acquired = acquired;
+  assign regbus.ev_tone_lost     = lost;
+  assign tone0_freq              = freq_word[0];
+  assign tone0_lock              = lock[0];
+  assign tone1_freq              = freq_word[1];
+  assign tone1_lock              = lock[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) regbus.sat_rfi <= 1'b0;
+    else regbus.sat_rfi <= (|cell_clip) || canceller_high || canceller_low;
   end
 
 endmodule

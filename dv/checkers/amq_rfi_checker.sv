@@ -1,0 +1,83 @@
+// Tone cell invariants
+
+module amq_rfi_checker
+  import amq_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  lock,
+    input logic                  track,
+    input logic                  retained,
+    input logic                  busy,
+    input logic                  acquired,
+    input logic                  lost,
+    input logic                  handover,
+    input logic                  free_all,
+    input logic    [POWER_W-1:0] power,
+    input logic    [POWER_W-1:0] det_thr,
+    input eq_t                   estimate,
+    input weight_t               weight_re,
+    input weight_t               weight_im,
+    input freq_t                 freq_word,
+    input logic    [       15:0] phase
+);
+
+  // Lock only in the tracking gear, only with |w|^2 at or above the threshold
+  a_lock_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n) lock |-> track && retained);
+
+  a_lock_above_threshold :
+  assert property (@(posedge clk) disable iff (!rst_n) lock |-> power >= $past(det_thr));
+
+  // A free cell contributes zero and holds still
+  a_free_contributes_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !busy |-> estimate == '0 && weight_re == '0 && weight_im == '0 && !lock);
+
+  a_free_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy && $past(
+      !busy
+  ) |-> $stable(
+      freq_word
+  ) && $stable(
+      phase
+  ) && $stable(
+      power
+  ));
+
+  // A cell leaves the free state only through a handover
+  a_busy_by_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && $past(
+      !busy
+  ) |-> $past(
+      handover && !free_all
+  ));
+
+  // Events mark the edges of the reported lock
+  a_acquired_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) acquired == (lock && !$past(lock)));
+
+  a_lost_edge :
+  assert property (@(posedge clk) disable iff (!rst_n) lost == (!lock && $past(lock)));
+
+endmodule
+
+bind amq_rfi_cell amq_rfi_checker u_rfi_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .lock     (lock),
+    .track    (track),
+    .retained (retained),
+    .busy     (busy),
+    .acquired (acquired),
+    .lost     (lost),
+    .handover (handover),
+    .free_all (free_all),
+    .power    (power),
+    .det_thr  (cfg.rfi_det_thr),
+    .estimate (estimate),
+    .weight_re(weight_re),
+    .weight_im(weight_im),
+    .freq_word(freq_word),
+    .phase    (phase)
+);

@@ -1,0 +1,580 @@
+// Tone cell
+
+module amq_rfi_cell
+  import amq_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // The cell reads only the tone fields of the configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                  cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  free_all,
+    input  logic                  hold,
+    input  logic                  preset_load,
+    input  logic                  handover,
+    input  freq_t                 handover_freq,
+    input  logic                  duplicate,
+    input  eq_t                   canceller_out,
+    input  eq_t                   slicer_error,
+    input  level_t                level,
+    input  logic                  adapt_ok,
+    output eq_t                   estimate,
+    output freq_t                 freq_word,
+    output weight_t               weight_re,
+    output weight_t               weight_im,
+    output logic    [POWER_W-1:0] power,
+    output logic                  busy,
+    output logic                  pullin,
+    output logic                  track,
+    output logic                  retained,
+    output logic                  lock,
+    output logic                  acquired,
+    output logic                  lost,
+    output logic                  clip
+);
+
+  typedef enum logic [1:0] {
+    CELL_FREE   = 2'd0,
+    CELL_WAIT   = 2'd1,
+    CELL_PULLIN = 2'd2,
+    CELL_TRACK  = 2'd3
+  } cell_state_e;
+
+  // Pipeline alignment against the FFE output and the broadcast
+  localparam int FFE_OUT_LAT = FE_LAT + FFE_CURSOR + FFE_LAT;
+  localparam int SINE_STAGES = 2;
+  localparam int ESTIMATE_STAGES = SINE_STAGES + 2;
+  localparam int REGRESSOR_DELAY = BCAST_LAT - FFE_OUT_LAT + ESTIMATE_STAGES - SINE_STAGES;
+
+  // Number formats
+  localparam int PHASE_W = 32;
+  localparam int SINE_PHASE_W = 16;
+  localparam int SINE_FRAC = SINE_W - 1;
+  localparam int PRODUCT_FULL_W = WEIGHT_W + SINE_W;
+  localparam int PRODUCT_FRAC = 14;
+  localparam int PRODUCT_W = 4 + PRODUCT_FRAC;
+  localparam int ESTIMATE_SUM_W = PRODUCT_W + 1;
+  localparam int ESTIMATE_ROUND_W = ESTIMATE_SUM_W - (PRODUCT_FRAC - EQ_FRAC);
+  localparam int GRADIENT_FULL_W = EQ_W + SINE_W;
+  localparam int GRADIENT_FRAC = 14;
+  localparam int GRADIENT_W = 4 + GRADIENT_FRAC;
+  localparam int GRADIENT_DROP = EQ_FRAC + SINE_FRAC - GRADIENT_FRAC;
+  localparam int WEIGHT_EXT = 12;
+  localparam int ACC_W = WEIGHT_W + WEIGHT_EXT;
+  localparam int ACC_FRAC = WEIGHT_FRAC + WEIGHT_EXT;
+  localparam int RAW_PRODUCT_W = WEIGHT_W + GRADIENT_W;
+  localparam int RAW_W = RAW_PRODUCT_W + 1;
+  localparam int RAW_FRAC = WEIGHT_FRAC + GRADIENT_FRAC;
+  localparam int DETECTOR_W = 29;
+  localparam int DETECTOR_FRAC = 20;
+  localparam int POWER_FRAC = 12;
+  localparam int SQUARE_W = 2 * WEIGHT_W;
+  localparam int POWER_SUM_W = SQUARE_W + 1;
+  localparam int POWER_DROP = 2 * WEIGHT_FRAC - POWER_FRAC;
+  localparam int POWER_INDEX_W = $clog2(POWER_W);
+
+  // The detector is divided by the power of two just below |w|^2, floored at
+  // 2^-8, so the loop gains hold for every tone level without a divider.
+  localparam int NORM_FLOOR = 4;
+  localparam int NORM_LEFT = DETECTOR_FRAC + POWER_FRAC - RAW_FRAC - NORM_FLOOR;
+  localparam int NORM_W = RAW_W + NORM_LEFT;
+
+  // Phase error average and the lock test
+  localparam int AVERAGE_SHIFT = 8;
+  localparam int PHASE_THR_FRAC = 12;
+  localparam int PHASE_ALIGN = DETECTOR_FRAC - 1 - PHASE_THR_FRAC;
+  localparam int PHASE_CMP_W = DETECTOR_W + POWER_W;
+
+  // Pull-in settles once the word moves less than 1/64 bin in 512 symbols
+  localparam int SETTLE_WINDOW_W = 9;
+  localparam freq_t SETTLE_DIST = freq_t'(1) << (ACQ_FREQ_SHIFT - 6);
+
+  localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
+  localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
+  localparam logic signed [DETECTOR_W-1:0] DETECTOR_MAX = {1'b0, {(DETECTOR_W - 1) {1'b1}}};
+  localparam logic signed [DETECTOR_W-1:0] DETECTOR_MIN = {1'b1, {(DETECTOR_W - 1) {1'b0}}};
+
+  cell_state_e                        state;
+  cell_state_e                        state_next;
+  logic                               running;
+  logic                               tracking;
+  logic                               flush;
+  logic                               start_pullin;
+  logic                               take_handover;
+
+  logic        [    SINE_PHASE_W-1:0] phase;
+  logic signed [          SINE_W-1:0] cosine;
+  logic signed [          SINE_W-1:0] sine;
+  logic        [     SINE_STAGES-1:0] sine_valid;
+  logic                               nco_clip;
+
+  logic signed [  PRODUCT_FULL_W-1:0] product_re_full;
+  logic signed [  PRODUCT_FULL_W-1:0] product_im_full;
+  logic signed [       PRODUCT_W-1:0] product_re;
+  logic signed [       PRODUCT_W-1:0] product_im;
+  logic                               product_valid;
+  logic signed [  ESTIMATE_SUM_W-1:0] estimate_sum;
+  logic signed [ESTIMATE_ROUND_W-1:0] estimate_round;
+  logic                               estimate_high;
+  logic                               estimate_low;
+  logic                               estimate_enable;
+  eq_t                                estimate_value;
+
+  logic signed [          SINE_W-1:0] regressor_cos      [REGRESSOR_DELAY];
+  logic signed [          SINE_W-1:0] regressor_sin      [REGRESSOR_DELAY];
+  logic        [ REGRESSOR_DELAY-1:0] regressor_valid;
+
+  eq_t                                error_source;
+  logic signed [            EQ_W+1:0] error_wide;
+  logic signed [            EQ_W+1:0] safe_limit;
+  logic                               decision_safe;
+  logic                               gradient_take;
+  logic signed [ GRADIENT_FULL_W-1:0] gradient_re_full;
+  logic signed [ GRADIENT_FULL_W-1:0] gradient_im_full;
+  logic signed [      GRADIENT_W-1:0] gradient_re;
+  logic signed [      GRADIENT_W-1:0] gradient_im;
+  logic                               gradient_valid;
+  logic                               gradient_track;
+
+  logic signed [           ACC_W-1:0] acc_re;
+  logic signed [           ACC_W-1:0] acc_im;
+  logic        [         SHIFT_W-1:0] weight_shift;
+  logic signed [           ACC_W-1:0] acc_re_next;
+  logic signed [           ACC_W-1:0] acc_im_next;
+  logic                               acc_re_clip;
+  logic                               acc_im_clip;
+
+  logic signed [   RAW_PRODUCT_W-1:0] raw_re_term;
+  logic signed [   RAW_PRODUCT_W-1:0] raw_im_term;
+  logic signed [           RAW_W-1:0] detector_raw;
+  logic                               detector_raw_valid;
+  logic                               detector_raw_track;
+  logic        [   POWER_INDEX_W-1:0] norm_exponent;
+  logic signed [          NORM_W-1:0] detector_norm;
+  logic                               detector_norm_high;
+  logic                               detector_norm_low;
+  logic signed [      DETECTOR_W-1:0] detector;
+  logic                               detector_valid;
+  logic                               detector_track;
+  logic signed [      DETECTOR_W-1:0] detector_average;
+
+  logic signed [        SQUARE_W-1:0] square_re;
+  logic signed [        SQUARE_W-1:0] square_im;
+  logic        [     POWER_SUM_W-1:0] power_sum;
+  logic        [         POWER_W-1:0] power_value;
+  logic                               power_high;
+  logic                               power_enable;
+  logic        [         POWER_W-1:0] power_next;
+
+  logic        [         DWELL_W-1:0] dwell_count;
+  logic        [         DWELL_W-1:0] dwell_count_next;
+  logic                               dwell_enable;
+  logic                               faint;
+  logic                               pullin_expired;
+  logic                               released;
+  logic                               settle_boundary;
+  logic                               settled;
+  freq_t                              window_freq;
+  freq_t                              freq_distance;
+
+  logic        [      DETECTOR_W-1:0] average_magnitude;
+  logic        [     PHASE_CMP_W-1:0] phase_lhs;
+  logic        [     PHASE_CMP_W-1:0] phase_rhs;
+  logic                               phase_ok;
+  logic                               detected;
+  logic                               held;
+  logic                               held_next;
+  logic        [           POWER_W:0] rearm_level;
+  logic                               lock_next;
+
+  // Cell state
+  assign take_handover = handover && !free_all;
+  assign faint = power < cfg.rfi_rel_thr;
+  assign detected = power >= cfg.rfi_det_thr;
+  assign pullin_expired = (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_pullin_timeout);
+  assign released = faint && (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_rel_dwell);
+
+  always_comb begin
+    state_next   = state;
+    flush        = 1'b0;
+    start_pullin = 1'b0;
+    case (state)
+      CELL_FREE: begin
+        if (take_handover) begin
+          state_next   = hold ? CELL_WAIT : CELL_PULLIN;
+          start_pullin = !hold;
+        end
+      end
+      CELL_WAIT: begin
+        if (free_all) begin
+          state_next = CELL_FREE;
+        end else if (!hold) begin
+          state_next   = CELL_PULLIN;
+          start_pullin = 1'b1;
+        end
+      end
+      CELL_PULLIN: begin
+        if (free_all || pullin_expired || duplicate) begin
+          state_next = CELL_FREE;
+          flush      = 1'b1;
+        end else if (hold) begin
+          state_next = CELL_WAIT;
+          flush      = 1'b1;
+        end else if (preset_load) begin
+          flush        = 1'b1;
+          start_pullin = 1'b1;
+        end else if (settled && detected) begin
+          state_next = CELL_TRACK;
+        end
+      end
+      default: begin
+        if (free_all || released || duplicate) begin
+          state_next = CELL_FREE;
+          flush      = 1'b1;
+        end else if (hold) begin
+          state_next = CELL_WAIT;
+          flush      = 1'b1;
+        end else if (preset_load) begin
+          state_next   = CELL_PULLIN;
+          flush        = 1'b1;
+          start_pullin = 1'b1;
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) state <= CELL_FREE;
+    else state <= state_next;
+  end
+
+  assign running  = (state == CELL_PULLIN) || (state == CELL_TRACK);
+  assign tracking = state == CELL_TRACK;
+
+  // Oscillator and loop filter
+  amq_rfi_nco #(
+      .PHASE_W      (PHASE_W),
+      .PHASE_OUT_W  (SINE_PHASE_W),
+      .DETECTOR_W   (DETECTOR_W),
+      .DETECTOR_FRAC(DETECTOR_FRAC)
+  ) u_nco (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (running),
+      .load     (state == CELL_FREE && take_handover),
+      .load_freq(handover_freq),
+      .correct  (detector_valid && running && !flush),
+      .detector (detector),
+      .kp_shift (detector_track ? cfg.pll_kp_track : cfg.pll_kp_pullin),
+      .ki_shift (detector_track ? cfg.pll_ki_track : cfg.pll_ki_pullin),
+      .phase_out(phase),
+      .freq_word(freq_word),
+      .clip     (nco_clip)
+  );
+
+  // Cosine and sine, two stages ahead of the estimate
+  amq_rfi_sine #(
+      .PHASE_W(SINE_PHASE_W)
+  ) u_sine (
+      .clk   (clk),
+      .enable(running),
+      .phase (phase),
+      .cosine(cosine),
+      .sine  (sine)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) sine_valid <= '0;
+    else if (flush && state_next != CELL_PULLIN) sine_valid <= '0;
+    else if (running) sine_valid <= {sine_valid[SINE_STAGES-2:0], 1'b1};
+  end
+
+  // Estimate Re{w exp(j phi)}, a pipeline of two stages behind the sine
+  assign product_re_full = weight_re * cosine;
+  assign product_im_full = weight_im * sine;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product_re    <= '0;
+      product_im    <= '0;
+      product_valid <= 1'b0;
+    end else if (flush) begin
+      product_re    <= '0;
+      product_im    <= '0;
+      product_valid <= 1'b0;
+    end else if (running) begin
+      product_valid <= sine_valid[SINE_STAGES-1];
+      if (sine_valid[SINE_STAGES-1]) begin
+        product_re <= PRODUCT_W'((product_re_full + (PRODUCT_FULL_W'(1) <<< (WEIGHT_FRAC + SINE_FRAC -
+            PRODUCT_FRAC - 1))) >>> (WEIGHT_FRAC + SINE_FRAC - PRODUCT_FRAC));
+        product_im <= PRODUCT_W'((product_im_full + (PRODUCT_FULL_W'(1) <<< (WEIGHT_FRAC + SINE_FRAC -
+            PRODUCT_FRAC - 1))) >>> (WEIGHT_FRAC + SINE_FRAC - PRODUCT_FRAC));
+      end
+    end
+  end
+
+  assign estimate_sum = ESTIMATE_SUM_W'(product_re) - ESTIMATE_SUM_W'(product_im);
+  assign estimate_round = ESTIMATE_ROUND_W'((estimate_sum + (ESTIMATE_SUM_W'(1) <<< (PRODUCT_FRAC -
+      EQ_FRAC - 1))) >>> (PRODUCT_FRAC - EQ_FRAC));
+  assign estimate_high = estimate_round > ESTIMATE_ROUND_W'(EQ_MAX);
+  assign estimate_low = estimate_round < ESTIMATE_ROUND_W'(EQ_MIN);
+
+  always_comb begin
+    if (estimate_high) estimate_value = EQ_MAX;
+    else if (estimate_low) estimate_value = EQ_MIN;
+    else estimate_value = estimate_round[EQ_W-1:0];
+  end
+
+  assign estimate_enable = running && product_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) estimate <= '0;
+    else if (flush) estimate <= '0;
+    else if (estimate_enable) estimate <= estimate_value;
+  end
+
+  // Hold the cosine and sine until the error of the same symbol arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n) regressor_valid <= '0;
+    else if (flush && state_next != CELL_PULLIN) regressor_valid <= '0;
+    else if (running)
+      regressor_valid <= {regressor_valid[REGRESSOR_DELAY-2:0], sine_valid[SINE_STAGES-1]};
+  end
+
+  always_ff @(posedge clk) begin
+    if (running) begin
+      regressor_cos[0] <= cosine;
+      regressor_sin[0] <= sine;
+      for (int k = 1; k < REGRESSOR_DELAY; k++) begin
+        regressor_cos[k] <= regressor_cos[k-1];
+        regressor_sin[k] <= regressor_sin[k-1];
+      end
+    end
+  end
+
+  // Gradient err(n) exp(-j phi(n)), from v(n) in pull-in and e(n) in tracking.
+  // Where |e| reaches a quarter level the decision may be wrong and e folds,
+  // so the tracking gear takes v(n) for that symbol. This keeps a locked cell
+  // on its tone while a second tone is still uncancelled.
+  assign error_wide = (EQ_W + 2)'(slicer_error);
+  assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
+  assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
+  assign error_source = (tracking && decision_safe) ? slicer_error : canceller_out;
+  assign gradient_take = running && !flush && adapt_ok && regressor_valid[REGRESSOR_DELAY-1];
+  assign gradient_re_full = error_source * regressor_cos[REGRESSOR_DELAY-1];
+  assign gradient_im_full = -(error_source * regressor_sin[REGRESSOR_DELAY-1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) gradient_valid <= 1'b0;
+    else if (running || gradient_valid) gradient_valid <= gradient_take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (gradient_take) begin
+      gradient_re <= GRADIENT_W'((gradient_re_full + (GRADIENT_FULL_W'(1) <<< (GRADIENT_DROP - 1))) >>>
+                                 GRADIENT_DROP);
+      gradient_im <= GRADIENT_W'((gradient_im_full + (GRADIENT_FULL_W'(1) <<< (GRADIENT_DROP - 1))) >>>
+                                 GRADIENT_DROP);
+      gradient_track <= tracking;
+    end
+  end
+
+  // Leaky weight update
+  assign weight_shift = gradient_track ? cfg.mu_w_track : cfg.mu_w_pullin;
+
+  amq_rfi_weight #(
+      .ACC_W     (ACC_W),
+      .GRADIENT_W(GRADIENT_W),
+      .ALIGN     (ACC_FRAC - GRADIENT_FRAC)
+  ) u_weight_re (
+      .acc       (acc_re),
+      .gradient  (gradient_re),
+      .step_shift(weight_shift),
+      .leak_shift(cfg.rfi_leak),
+      .acc_next  (acc_re_next),
+      .clip      (acc_re_clip)
+  );
+
+  amq_rfi_weight #(
+      .ACC_W     (ACC_W),
+      .GRADIENT_W(GRADIENT_W),
+      .ALIGN     (ACC_FRAC - GRADIENT_FRAC)
+  ) u_weight_im (
+      .acc       (acc_im),
+      .gradient  (gradient_im),
+      .step_shift(weight_shift),
+      .leak_shift(cfg.rfi_leak),
+      .acc_next  (acc_im_next),
+      .clip      (acc_im_clip)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (flush) begin
+      acc_re <= '0;
+      acc_im <= '0;
+    end else if (gradient_valid && running) begin
+      acc_re <= acc_re_next;
+      acc_im <= acc_im_next;
+    end
+  end
+
+  assign weight_re   = acc_re[ACC_W-1-:WEIGHT_W];
+  assign weight_im   = acc_im[ACC_W-1-:WEIGHT_W];
+
+  // Phase detector Im{g w*}, the error against the quadrature replica
+  assign raw_re_term = weight_re * gradient_im;
+  assign raw_im_term = weight_im * gradient_re;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) detector_raw_valid <= 1'b0;
+    else if (flush) detector_raw_valid <= 1'b0;
+    else if (running || detector_raw_valid) detector_raw_valid <= gradient_valid && running;
+  end
+
+  always_ff @(posedge clk) begin
+    if (gradient_valid && running) begin
+      detector_raw <= RAW_W'(raw_re_term) - RAW_W'(raw_im_term);
+      detector_raw_track <= gradient_track;
+    end
+  end
+
+  // Normalize by the leading power of two of |w|^2
+  always_comb begin
+    norm_exponent = POWER_INDEX_W'(NORM_FLOOR);
+    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
+      if (power[k]) norm_exponent = POWER_INDEX_W'(k);
+    end
+  end
+
+  assign detector_norm = (NORM_W'(detector_raw) <<< NORM_LEFT) >>>
+      (norm_exponent - POWER_INDEX_W'(NORM_FLOOR));
+  assign detector_norm_high = detector_norm > NORM_W'(DETECTOR_MAX);
+  assign detector_norm_low = detector_norm < NORM_W'(DETECTOR_MIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) detector_valid <= 1'b0;
+    else if (flush) detector_valid <= 1'b0;
+    else if (running || detector_valid) detector_valid <= detector_raw_valid && running;
+  end
+
+  always_ff @(posedge clk) begin
+    if (detector_raw_valid && running) begin
+      if (detector_norm_high) detector <= DETECTOR_MAX;
+      else if (detector_norm_low) detector <= DETECTOR_MIN;
+      else detector <= detector_norm[DETECTOR_W-1:0];
+      detector_track <= detector_raw_track;
+    end
+  end
+
+  // Average the detector for the lock test
+  always_ff @(posedge clk) begin
+    if (!rst_n) detector_average <= '0;
+    else if (start_pullin) detector_average <= '0;
+    else if (detector_valid && running)
+      detector_average <= detector_average + ((detector - detector_average) >>> AVERAGE_SHIFT);
+  end
+
+  // Weight power |w|^2, U4.12
+  assign square_re   = weight_re * weight_re;
+  assign square_im   = weight_im * weight_im;
+  assign power_sum   = POWER_SUM_W'(unsigned'(square_re)) + POWER_SUM_W'(unsigned'(square_im));
+  assign power_high  = (power_sum >> POWER_DROP) > POWER_SUM_W'({POWER_W{1'b1}});
+  assign power_value = power_high ? {POWER_W{1'b1}} : POWER_W'(power_sum >> POWER_DROP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) power_enable <= 1'b0;
+    else power_enable <= gradient_valid && running && !flush;
+  end
+
+  always_comb begin
+    if (flush) power_next = '0;
+    else if (power_enable) power_next = power_value;
+    else power_next = power;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) power <= '0;
+    else if (flush || power_enable) power <= power_next;
+  end
+
+  // Settle test in pull-in, release and timeout counts
+  assign settle_boundary = (state == CELL_PULLIN) && (&dwell_count[SETTLE_WINDOW_W-1:0]);
+  assign freq_distance = (freq_word >= window_freq) ? freq_word - window_freq : window_freq - freq_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settled     <= 1'b0;
+      window_freq <= '0;
+    end else if (start_pullin) begin
+      settled     <= 1'b0;
+      window_freq <= (state == CELL_FREE) ? handover_freq : freq_word;
+    end else if (settle_boundary) begin
+      settled     <= freq_distance <= SETTLE_DIST;
+      window_freq <= freq_word;
+    end
+  end
+
+  always_comb begin
+    dwell_count_next = dwell_count;
+    dwell_enable     = 1'b0;
+    if (start_pullin || (state == CELL_PULLIN && state_next == CELL_TRACK)) begin
+      dwell_count_next = '0;
+      dwell_enable     = 1'b1;
+    end else if (state == CELL_PULLIN) begin
+      dwell_count_next = dwell_count + DWELL_W'(!(&dwell_count));
+      dwell_enable     = 1'b1;
+    end else if (state == CELL_TRACK && (faint || dwell_count != '0)) begin
+      dwell_count_next = faint ? dwell_count + DWELL_W'(!(&dwell_count)) : '0;
+      dwell_enable     = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) dwell_count <= '0;
+    else if (dwell_enable) dwell_count <= dwell_count_next;
+  end
+
+  // Phase test |2 Im{g w*}| / |w|^2 <= RFI_PHASE_THR / 4096
+  assign average_magnitude = detector_average[DETECTOR_W-1] ? -detector_average : detector_average;
+  assign phase_lhs = PHASE_CMP_W'(average_magnitude) << norm_exponent;
+  assign phase_rhs = (PHASE_CMP_W'(cfg.rfi_phase_thr) * PHASE_CMP_W'(power)) << PHASE_ALIGN;
+  assign phase_ok = phase_lhs <= phase_rhs;
+
+  // Retention and reported lock
+  assign held_next = (state_next == CELL_TRACK) && (held || (tracking && detected && phase_ok));
+
+  // Lock falls below the threshold and rises again only 1/8 above it, so a
+  // weight that decays through the threshold raises one event
+  assign rearm_level = (POWER_W + 1)'(cfg.rfi_det_thr) + (POWER_W + 1)'(cfg.rfi_det_thr >> 3);
+  assign lock_next = held_next && (power_next >= cfg.rfi_det_thr) &&
+      (lock || (POWER_W + 1)'(power_next) >= rearm_level);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held     <= 1'b0;
+      lock     <= 1'b0;
+      acquired <= 1'b0;
+      lost     <= 1'b0;
+    end else begin
+      held     <= held_next;
+      lock     <= lock_next;
+      acquired <= lock_next && !lock;
+      lost     <= !lock_next && lock;
+    end
+  end
+
+  // Status
+  assign busy = state != CELL_FREE;
+  assign pullin = state == CELL_PULLIN;
+  assign track = tracking;
+  assign retained = held;
+  assign clip = (estimate_enable && !flush && (estimate_high || estimate_low)) ||
+      (gradient_valid && running && !flush && (acc_re_clip || acc_im_clip)) ||
+      (power_enable && power_high) || (detector_raw_valid && running &&
+      (detector_norm_high || detector_norm_low)) || nco_clip;
+
+endmodule
