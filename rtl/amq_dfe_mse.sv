@@ -19,7 +19,9 @@ module amq_dfe_mse
   localparam int RECIPROCAL_W = 16;
   localparam int EXPONENT_W = $clog2(LEVEL_W);
   localparam int PRODUCT_W = SQUARE_W + RECIPROCAL_W;
-  localparam int SCALED_W = PRODUCT_W + 2;
+  localparam int SQUARE_FRAC = 8;
+  localparam int ESTIMATE_W = MSE_W + SQUARE_FRAC;
+  localparam int SCALED_W = PRODUCT_W + 2 + SQUARE_FRAC;
   localparam int ACCUMULATOR_FRAC = 16;
   localparam int ACCUMULATOR_W = MSE_W + ACCUMULATOR_FRAC;
   localparam logic [ACCUMULATOR_W-1:0] ACCUMULATOR_START = {{MSE_W{1'b1}}, ACCUMULATOR_FRAC'(0)};
@@ -62,11 +64,12 @@ module amq_dfe_mse
   logic        [    PRODUCT_W-1:0] product;
   logic        [     SCALED_W-1:0] scaled;
   logic                            sample_valid;
-  mse_t                            sample;
+  logic        [     ESTIMATE_W-1:0] sample;
 
   logic signed [  ACCUMULATOR_W:0] difference;
   logic signed [  ACCUMULATOR_W:0] step;
   logic        [ACCUMULATOR_W-1:0] accumulator;
+  logic        [  ACCUMULATOR_W:0] rounded;
 
   // Normalize the level to its leading one
   always_comb begin
@@ -101,9 +104,11 @@ module amq_dfe_mse
     end
   end
 
-  // Scale e^2 by 2^18 / A^2, where A = m 2^(p-10) and the table holds 2^16 / m^2
+  // Scale e^2 by 2^18 / A^2, where A = m 2^(p-10) and the table holds 2^16 / m^2.
+  // The sample keeps a fraction, because at a low MSE it is only a few LSB and
+  // truncating each sample would bias the average down.
   assign product = square_held * reciprocal_held;
-  assign scaled  = {product, 2'b00} >> {exponent_held, 1'b0};
+  assign scaled  = {product, 2'b00, SQUARE_FRAC'(0)} >> {exponent_held, 1'b0};
 
   always_ff @(posedge clk) begin
     if (!rst_n) sample_valid <= 1'b0;
@@ -114,13 +119,14 @@ module amq_dfe_mse
   always_ff @(posedge clk) begin
     if (!rst_n) sample <= '0;
     else if (square_valid) begin
-      if (level_zero_held || (scaled > SCALED_W'({MSE_W{1'b1}}))) sample <= '1;
-      else sample <= scaled[MSE_W-1:0];
+      if (level_zero_held || (scaled > SCALED_W'({ESTIMATE_W{1'b1}}))) sample <= '1;
+      else sample <= scaled[ESTIMATE_W-1:0];
     end
   end
 
   // Leaky average, held at the top in IDLE and AGC
-  assign difference = $signed({1'b0, sample, ACCUMULATOR_FRAC'(0)}) - $signed({1'b0, accumulator});
+  assign difference = $signed({1'b0, sample, (ACCUMULATOR_FRAC - SQUARE_FRAC)'(0)}) -
+      $signed({1'b0, accumulator});
   assign step = difference >>> shift;
 
   always_ff @(posedge clk) begin
@@ -129,6 +135,8 @@ module amq_dfe_mse
     else if (sample_valid) accumulator <= ACCUMULATOR_W'($signed({1'b0, accumulator}) + step);
   end
 
-  assign mse = accumulator[ACCUMULATOR_W-1-:MSE_W];
+  // Round to the port format, saturating at the top
+  assign rounded = {1'b0, accumulator} + (ACCUMULATOR_W + 1)'(1 << (ACCUMULATOR_FRAC - 1));
+  assign mse = rounded[ACCUMULATOR_W] ? '1 : rounded[ACCUMULATOR_W-1-:MSE_W];
 
 endmodule
