@@ -323,7 +323,7 @@
 #define AMQ_MU_BLW_FAST_MASK                         0x0000001Fu
 #define AMQ_MU_BLW_SLOW_SHIFT                        8u
 #define AMQ_MU_BLW_SLOW_MASK                         0x00001F00u
-#define AMQ_MU_BLW_RESET                             0x00000C06u
+#define AMQ_MU_BLW_RESET                             0x00000505u
 
 /* MU_RFI (RW) */
 #define AMQ_MU_RFI_W_PULLIN_SHIFT                    0u
@@ -354,7 +354,7 @@
 #define AMQ_RFI_PLL_KP_TRACK_MASK                    0x001F0000u
 #define AMQ_RFI_PLL_KI_TRACK_SHIFT                   24u
 #define AMQ_RFI_PLL_KI_TRACK_MASK                    0x1F000000u
-#define AMQ_RFI_PLL_RESET                            0x10080D06u
+#define AMQ_RFI_PLL_RESET                            0x140C110Au
 
 /* DECIM (RW) */
 #define AMQ_DECIM_DECIM_SHIFT                        0u
@@ -454,7 +454,7 @@
 #define AMQ_PRESET_CLASS_FORCE_MASK                  0x01000000u
 #define AMQ_PRESET_CLASS_CLASS_SHIFT                 28u
 #define AMQ_PRESET_CLASS_CLASS_MASK                  0x30000000u
-#define AMQ_PRESET_CLASS_RESET                       0x000C0A08u
+#define AMQ_PRESET_CLASS_RESET                       0x00070604u
 
 /* ACTIVITY (RW) */
 #define AMQ_ACTIVITY_DWELL_SHIFT                     0u
@@ -466,7 +466,7 @@
 /* AGC_TARGET (RW) */
 #define AMQ_AGC_TARGET_TARGET_SHIFT                  0u
 #define AMQ_AGC_TARGET_TARGET_MASK                   0x000000FFu
-#define AMQ_AGC_TARGET_RESET                         0x00000020u
+#define AMQ_AGC_TARGET_RESET                         0x00000012u
 
 /* AGC_DEADBAND (RW) */
 #define AMQ_AGC_DEADBAND_ACQ_SHIFT                   0u
@@ -514,22 +514,22 @@
 #define AMQ_RUN_CFG_THRESHOLD_MASK                   0x000000FFu
 #define AMQ_RUN_CFG_SHIFT_SHIFT                      8u
 #define AMQ_RUN_CFG_SHIFT_MASK                       0x00000F00u
-#define AMQ_RUN_CFG_RESET                            0x000006A0u
+#define AMQ_RUN_CFG_RESET                            0x000003E0u
 
 /* RUN_HOLDOFF (RW) */
 #define AMQ_RUN_HOLDOFF_HOLDOFF_SHIFT                0u
 #define AMQ_RUN_HOLDOFF_HOLDOFF_MASK                 0x0000FFFFu
-#define AMQ_RUN_HOLDOFF_RESET                        0x00000200u
+#define AMQ_RUN_HOLDOFF_RESET                        0x00000400u
 
 /* RFI_DET_THR (RW) */
 #define AMQ_RFI_DET_THR_THRESHOLD_SHIFT              0u
 #define AMQ_RFI_DET_THR_THRESHOLD_MASK               0x0000FFFFu
-#define AMQ_RFI_DET_THR_RESET                        0x00000040u
+#define AMQ_RFI_DET_THR_RESET                        0x00000020u
 
 /* RFI_REL_THR (RW) */
 #define AMQ_RFI_REL_THR_THRESHOLD_SHIFT              0u
 #define AMQ_RFI_REL_THR_THRESHOLD_MASK               0x0000FFFFu
-#define AMQ_RFI_REL_THR_RESET                        0x00000020u
+#define AMQ_RFI_REL_THR_RESET                        0x00000010u
 
 /* RFI_REL_DWELL (RW) */
 #define AMQ_RFI_REL_DWELL_DWELL_SHIFT                0u
@@ -539,7 +539,7 @@
 /* RFI_PULLIN_TIMEOUT (RW) */
 #define AMQ_RFI_PULLIN_TIMEOUT_TIMEOUT_SHIFT         0u
 #define AMQ_RFI_PULLIN_TIMEOUT_TIMEOUT_MASK          0x000FFFFFu
-#define AMQ_RFI_PULLIN_TIMEOUT_RESET                 0x00008000u
+#define AMQ_RFI_PULLIN_TIMEOUT_RESET                 0x00004000u
 
 /* RFI_DUP_DIST (RW) */
 #define AMQ_RFI_DUP_DIST_DISTANCE_SHIFT              0u
@@ -561,12 +561,12 @@
 #define AMQ_ACQ_CFG_AVERAGE_MASK                     0x00000007u
 #define AMQ_ACQ_CFG_FLOOR_RATIO_SHIFT                4u
 #define AMQ_ACQ_CFG_FLOOR_RATIO_MASK                 0x000000F0u
-#define AMQ_ACQ_CFG_RESET                            0x00000041u
+#define AMQ_ACQ_CFG_RESET                            0x00000021u
 
 /* ACQ_DET_THR (RW) */
 #define AMQ_ACQ_DET_THR_THRESHOLD_SHIFT              0u
 #define AMQ_ACQ_DET_THR_THRESHOLD_MASK               0x00FFFFFFu
-#define AMQ_ACQ_DET_THR_RESET                        0x00010000u
+#define AMQ_ACQ_DET_THR_RESET                        0x00000800u
 
 /* ACQ_REST (RW) */
 #define AMQ_ACQ_REST_REST_SHIFT                      0u

@@ -18,7 +18,9 @@ BETA_MAX = 2**10 - 1
 ADC_LSB = 1.0 / 128.0
 PGA_ZERO_DB = 12
 PGA_MAX = 31
-AGC_TARGET = 0.25
+# AGC target mean |x| of 18 ADC codes, which leaves the ADC headroom for the
+# droop of a 1,024-symbol run on a long cable
+AGC_TARGET = 18.0 / 128.0
 PRE_TAPS = 4
 
 # Line noise of the standard test, 100 m at -24 dB, and of the fixed-tap tests
