@@ -86,7 +86,7 @@ MSE                 16     U-2.18   ``mse`` = E[e²]/A² · 2^18, saturating at 
 Beta                10     U1.9     timing detector bias factor
 Tone frequency      24     U0.24    cycles per symbol, 7.45 Hz per LSB at 125 MBd
 Tone weight         16     s3.12    each of the real and imaginary parts
-Tone power          16     U4.12    |w|², the scale of the tone thresholds
+Tone power          16     U4.12    \|w\|², the scale of the tone thresholds
 ==================  =====  =======  ===================================================
 
 Every narrowing saturates to the largest magnitude of the target format and
@@ -138,7 +138,8 @@ Line
     The far-end transmitter sends MLT-3 levels -1, 0 and +1 (normalized line
     amplitude 1) at 125 MBd with an offset of up to ±200 ppm and an amplitude
     tolerance of ±5 %. The line transformer is a first-order high-pass with a
-    corner between 50 kHz and 200 kHz (200 kHz is the worst corner). The longest
+    corner between 50 kHz and 200 kHz (100 kHz nominal, 200 kHz is the worst
+    corner). The longest
     run of one level that a frame can hold is 1,024 symbols.
 
 Operating states
@@ -178,12 +179,13 @@ IDLE, AGC            Signal detect and ``CTRL.ENABLE``.
 AGC, BLIND           The AGC has settled and ``CTRL.MANUAL`` is 0. The preset of the
                      cable class is loaded and the timing hold starts.
 AGC, MANUAL          The AGC has settled and ``CTRL.MANUAL`` is 1.
-BLIND, TRAIN         MSE below ``MSE_HANDOVER`` for ``HANDOVER_DWELL`` symbols.
+BLIND, TRAIN         MSE below ``MSE_HANDOVER`` for ``HANDOVER_DWELL`` symbols, and the
+                     last activity window not low.
 BLIND, BLIND         ``BLIND_TIMEOUT`` symbols without handover: the next class
                      (modulo 4) is loaded and the timing hold starts.
 BLIND, AGC           All four classes have timed out.
-TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols. The timing
-                     hold starts.
+TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols, and the last
+                     activity window not low. The timing hold starts.
 TRACK, BLIND         Retrain: MSE above ``MSE_ALARM`` for ``ALARM_DWELL`` symbols.
                      All taps are unpruned, decimation returns to 1, the preset is
                      loaded and the timing hold starts.
@@ -200,6 +202,20 @@ class is 0 when the settled gain code is below ``PRESET_CLASS.GAIN1``, 1 below
 ``GAIN2``, 2 below ``GAIN3`` and 3 otherwise, unless ``PRESET_CLASS.FORCE``
 selects ``PRESET_CLASS.CLASS``.
 
+FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
+``CTRL.FREEZE`` is 1, while a long run is flagged or in its hold-off, and while
+any tone cell is in pull-in. The timing hold starts on every preset load, on
+entry into TRACK and on every prune pass that powers a tap down.
+
+The sequencer also watches the activity of the decisions, because a dead
+cable that still picks up cancelled tones gives decisions of 0 with an
+excellent MSE. The usable decisions are counted in back-to-back windows of
+``ACTIVITY.DWELL`` symbols, which restart in IDLE and AGC. A window with fewer
+than ``ACTIVITY.MINIMUM`` decisions of +1 or -1 is low. A low window that ends
+in TRAIN, TRACK or MANUAL is signal loss. BLIND to TRAIN and TRAIN to TRACK
+also need the last complete window not to be low. The reset window of 2,048
+symbols is longer than the longest run of one level.
+
 The update strobe marks the symbols on which coefficients may update. It comes
 on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
 TRACK. After that it comes on the first symbol and then on one symbol in
@@ -212,7 +228,7 @@ Offset removal subtracts a slow running mean of the samples. It is frozen in
 IDLE and while the BLW estimator runs in its fast gear.
 
 The AGC works on windows of 2^``AGC_WINDOW.WINDOW`` symbols. At the end of a
-window it compares the mean of |``adc_data``| with ``AGC_TARGET`` and counts the
+window it compares the mean of \|``adc_data``\| with ``AGC_TARGET`` and counts the
 clipped samples. In the AGC state it steps ``pga_gain`` by one code per window:
 down when the clip count exceeds ``AGC_CLIP.LIMIT`` or the mean exceeds the
 target by more than ``AGC_DEADBAND.ACQ``, up when the mean is below the target
@@ -224,13 +240,24 @@ gain, so the six samples in between are left out. The AGC has settled after
 ``AGC_WINDOW.SETTLE`` consecutive windows without a step. A step that would pass
 code 0 or 31 is not taken and raises the ``AGC_LIMIT`` interrupt.
 
+The clip count leaves out a clipped sample whose symbol the decision
+broadcast marks valid and erased. Because that mark comes 13 cycles after the
+sample was on ``adc_data``, each window counts the clips of the samples 12
+positions before its own, which is the same number of samples. Samples that
+no window contains (the six after a step, the reset value of the input
+register) and samples taken before the last step are never counted, so the
+first window after a step counts 12 samples fewer.
+
 From the first entry into TRACK or MANUAL until the next IDLE or AGC state, the
 AGC is in tracking behaviour. It steps only down on a clip count above the
 limit, or when the slicer level referred to the ADC leaves a band of
 ±``AGC_DEADBAND.TRACK``/64 around its value at entry. Each such step is undone
 by a digital gain at a fixed front-end stage, applied from exactly the first
 sample taken at the new gain, so the equalizer and every loop downstream see no
-step. Outside tracking behaviour, and with ``CTRL.AGC_EN`` at 0 in any state,
+step. A step that would take ``pga_gain`` more than 8 codes away from its
+value at the entry into tracking behaviour is not taken and raises the
+``AGC_LIMIT`` interrupt. Outside tracking behaviour, and with ``CTRL.AGC_EN`` at
+0 in any state,
 the AGC holds its code.
 
 Signal detect refers the window's mean magnitude to the line by the gain code,
@@ -240,11 +267,64 @@ window in which mean · 256 · 10^(-(``pga_gain`` - 12)/20) is at least
 span at least ``SD_DWELL`` symbols. Signal loss is the deassertion in any state
 other than IDLE.
 
-Baseline wander correction subtracts an estimate from the conditioned sample
-ahead of the FFE. The estimator runs in a fast gear at every symbol in BLIND
-and during a flagged long run and its hold-off, and in a slow gear on the
-update strobe otherwise. While a run is flagged and through its hold-off, FFE,
-DFE and level updates are frozen.
+Baseline wander correction subtracts an estimate b from the sample at the
+second register stage of the front end, ahead of the gain compensation. The
+estimate is s0.28 in full-scale units and is rounded to the sample LSB (2^-9,
+halves up) for the subtraction. It is 0 after reset and after every
+re-initialization of the adaptive state.
+
+The estimator uses a symbol when the decision broadcast marks it valid and
+neither erased nor guarded, the state is BLIND, TRAIN or TRACK, and
+``CTRL.BLW_EN`` is 1. In its fast gear it updates on every used symbol, and in
+its slow gear only on used symbols that carry the update strobe. The fast gear
+applies in BLIND and TRAIN, and in TRACK while a run is reported.
+``STATUS.BLW_FAST`` shows the fast gear. Each update is
+
+    b = sat(b + round(e(n) · 2^-MU))
+
+where e(n) is the error of the symbol in full-scale units and MU is
+``MU_BLW.FAST`` or ``MU_BLW.SLOW`` for the gear. round() goes to the nearest
+multiple of 2^-28, halves up, and sat() limits b to [-1, 1 - 2^-28] and sets
+``SAT_FLAGS`` bit 7. A positive error means that the sample was too high, so b
+grows. The error of a symbol reaches the estimator 9 cycles after its main
+sample left the front end, and the new estimate first acts on the sample that
+leaves the front end 13 cycles after that main sample. With ``CTRL.BLW_EN`` at
+0 the estimate holds and is still subtracted.
+
+The run detector keeps a running mean r of the decisions, with 24 fractional
+bits, 0 after reset and re-initialization. For every symbol that the broadcast
+marks valid, r = r + floor((a(n) - r) · 2^(24 - ``RUN_CFG.SHIFT``)) · 2^-24. A
+run is flagged from the second cycle after the broadcast of a symbol that
+leaves \|r\| > ``RUN_CFG.THRESHOLD``/256, for as long as that holds. After the
+flag drops, the run is reported for exactly ``RUN_HOLDOFF`` more cycles (the
+value when the flag rose).
+``STATUS.RUN_FLAG`` shows the reported run. While a run is reported, FFE, DFE
+and level updates are frozen, timing recovery ignores its detector, and the
+BLW estimator runs in its fast gear.
+
+Power policy
+------------
+
+After ``SETTLE_DWELL`` symbols in TRACK, the tracking decimation applies and,
+while ``CTRL.PRUNE_EN`` is 1, the prune pass runs once per TRACK entry. It
+waits for a symbol with no tone cell in pull-in, no AGC step and no timing
+hold, then powers down every live non-cursor tap whose magnitude is below the
+threshold: FFE tap k when \|c_k\| < threshold in 2^-11, DFE tap k when
+2 · \|d_k\| < threshold. The first threshold is ``PRUNE_THR``. ``TAP_MASK``
+changes in the next cycle, and the timing hold starts. A pass that finds no tap
+ends the policy.
+
+A check window then counts ``PRUNE_WINDOW`` clean symbols. A symbol that is
+erased or guarded does not count, so a burst stretches the window instead of
+voiding it. A tone cell in pull-in, an AGC step or a timing hold voids the
+window, and it starts again from zero. At the end of the window, if the MSE is
+above its value before the pass plus ``PRUNE_GUARD.GUARD``, the taps of that
+pass are live again from the next symbol, and after ``PRUNE_BACKOFF`` symbols
+the pass is tried again with the threshold lowered by threshold >>
+``PRUNE_GUARD.STEP`` (the policy ends when that step is 0). A check that passes
+ends the policy until the next TRACK entry. Leaving TRACK or clearing
+``CTRL.PRUNE_EN`` makes every tap live again at once. A prune pass and an
+update of the same tap in one cycle: the prune wins.
 
 Equalizer and slicer
 --------------------
@@ -265,15 +345,48 @@ never changes the arithmetic on live taps. The cursor tap is never pruned.
 
 The MSE estimate averages e²/A² with a time constant of 2^``MSE_CFG.SHIFT``
 symbols, over symbols that are not erased or guarded. It reads 0xFFFF after
-reset, in IDLE and in AGC. Against E[e²]/A² measured at the slicer over a
-window of 16 time constants, it agrees within ±0.5 dB while below 0x8000.
+reset, in IDLE and in AGC. Each sample e²/A² keeps 8 fractional bits below
+the port LSB, the average keeps 16, and the port value is rounded to the
+nearest LSB. The estimate is checked against a floating-point leaky average of
+e²/A² with the same time constant, taken from the slicer values: averaged over
+a window of 16 time constants, the two agree within ±0.5 dB while the port
+reads between 64 and 0x8000 (-36 dB to -9 dB). Below 64 the port's own
+resolution approaches the tolerance.
 
-A symbol is erased when |e| exceeds both ``ERASE_ABS`` and ``ERASE_CFG.RATIO``
+A symbol is erased when \|e\| exceeds both ``ERASE_ABS`` and ``ERASE_CFG.RATIO``
 times the running RMS of e (time constant 1,024 symbols, over non-erased
 symbols). The running mean of e² starts at 0.0625 (full scale squared) after
 reset and restart, and runs in every state. Note that an ``ERASE_ABS`` below
 the normal error would erase ordinary symbols and hide them from the MSE. Every adaptive loop skips an erased symbol and the
 ``ERASE_CFG.GUARD`` symbols after it.
+
+FFE adaptation
+--------------
+
+One LMS engine with one multiplier serves the FFE. Let T be the cycle in which
+the decision broadcast brings the error e of a symbol. The error is usable when
+the update strobe, the equalizer permission, and the broadcast's valid and
+usable flags are all high in T, and at least one non-cursor FFE tap is live.
+For a usable error the engine takes the next live tap after the last one it
+updated, in ascending order with wrap, skipping the cursor, and starting again
+at tap 0 after reset, a preset load or a restart. Tap k is updated as
+
+    acc_k = sat(acc_k - floor(e · x · 2^(4 - MU) + 1/2))
+
+where acc_k is a 26-bit accumulator in units of 2^-23, x is the sample that
+was on the conditioned sample stream 6 + k cycles before T (which is
+x(n + 3 - k) of the symbol n of the error), and MU is ``MU_FFE.ACQ`` or
+``MU_FFE.TRACK`` for the gear in T. The coefficient is the top 14 bits of the
+accumulator (truncated), and a load or a write clears the 12 bits below it. A
+clipped accumulator sets ``SAT_FLAGS`` bit 2.
+
+The update lands at the end of cycle T + 2, so the coefficient reads back and
+acts from T + 3. A preset load, an accepted tap write of any index (DFE taps
+and the level also change the error), a restart, ``CTRL.FREEZE`` or the
+equalizer permission going low flushes the engine: an update is dropped if the
+flush comes in T + 1 or T + 2, and no error is taken for the 21 cycles after a
+flush, so the first update after a flush in cycle P lands at the end of
+P + 24. An update of a tap that is pruned in T + 1 or T + 2 is dropped too.
 
 DFE and level adaptation
 ------------------------
@@ -355,12 +468,66 @@ TRACK and MANUAL while ``CTRL.TR_EN`` is 1, and holds phase, frequency and
 Tone cells
 ----------
 
-Two tone cells sit between the FFE and the slicer. A free cell contributes
-exactly zero and reports no lock, and its frequency port keeps its last word
-(0 after reset). A cell reports lock only in its tracking gear, while its
-weight adapts, with |w|² at or above ``RFI_DET_THR``. The tone acquisition
-scan hands a frequency word k · 2^17 for bin k to the lowest-numbered free cell.
-The full rules of the cells and of the scan are given with their release.
+Two tone cells sit between the FFE and the slicer. Each runs a 24-bit
+numerically controlled oscillator (NCO) whose word is the tone frequency in
+cycles per symbol (``tone0_freq``, ``tone1_freq``), a complex weight w and a
+second-order PLL. The canceller output is v(n) = FFE output - est0 - est1,
+with est = Re{w · exp(jφ(n))}, saturated to s3.10 at the fixed canceller
+stage. A free cell contributes exactly zero, has every enable off and reports
+no lock. Its frequency port keeps its last word (0 after reset).
+
+A cell starts in its pull-in gear when the acquisition scan hands it a word.
+In pull-in the weight and the PLL adapt from v(n). The cell moves to its
+tracking gear once its word has moved less than 2^11 LSB over a window of 512
+symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking it adapts from e(n)
+when \|e(n)\| < A/4, and from v(n) otherwise, because a large error is likely a
+wrong decision. The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
+g(n) = err(n) · exp(-jφ(n)). The PLL phase detector Im{g(n) · w*} is
+normalized by the power of two at or below max(\|w\|², 2^-8), and it steps the
+phase by D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol,
+with KP and KI from ``RFI_PLL`` for the gear.
+
+A cell reports lock only in its tracking gear while its weight adapts. A
+retention flag is set in tracking when \|w\|² is at least ``RFI_DET_THR`` and the
+phase test passes: 2 · avg(Im{g · w*})/\|w\|² over 256 updates within
+``RFI_PHASE_THR`` (in 2^-12 rad). The reported lock rises while the flag is set
+and \|w\|² reaches 9/8 of ``RFI_DET_THR``, and falls as soon as \|w\|² drops below
+``RFI_DET_THR``, so a tone below its detection threshold never shows lock. The
+cell is freed when \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
+symbols, and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols is
+freed. When both cells run and their words stay within ``RFI_DUP_DIST`` of each
+other for ``RFI_DUP_DWELL`` symbols, the cell with the smaller \|w\|² is freed
+(cell 1 on a tie). If both cells had set their retention flags while more than
+16 · ``RFI_DUP_DIST`` apart, they hold two real tones that sweep through each
+other, and the wait is 16 · ``RFI_DUP_DWELL`` symbols instead.
+
+A preset load zeroes every weight and restarts pull-in, keeping the word and
+the PLL integrator. In IDLE and AGC every running cell holds its weight at
+zero and reports no lock. Signal loss and ``CTRL.RFI_EN`` at 0 free both
+cells. The weight, frequency and \|w\|² scales are those of Number formats: a
+tone of amplitude a (full scale) at the slicer gives \|w\|² = round(4096 · a²).
+
+Tone acquisition
+----------------
+
+The scan works on the slicer error, taking e(n) when \|e(n)\| < A/4 and the
+slicer input y(n) otherwise. Erased symbols enter as zero. A periodic Hann
+window (peak 1) precedes eight Goertzel lanes, each of which runs one bin k
+at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover the 64
+bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE`` dwells and
+the powers are summed. The power of a bin is the mean over those dwells of
+\|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of amplitude a
+at a bin centre gives 1024 · a².
+
+Bin 0 is always masked. At the end of a scan, the largest bin is handed to the
+lowest-numbered free cell as the word k · 2^17 if its power exceeds
+``ACQ_DET_THR`` and if peak · 63 exceeds the sum of the 63 unmasked bins times
+2^``ACQ_CFG.FLOOR_RATIO``. At most one handover happens per scan, and only a
+cell that is free at the start of the cycle can take it. The scan pauses while
+any cell is in pull-in, rests ``ACQ_REST`` symbols between scans, and idles
+with its enables off while both cells are busy, while ``CTRL.ACQ_EN`` is 0, and
+outside BLIND, TRAIN and TRACK. While any cell is in pull-in, FFE, DFE and
+level updates are frozen.
 
 Reset
 -----
@@ -394,9 +561,11 @@ high. Read data and the error response are valid in the access phase.
 A write takes effect at the end of its access phase. The byte strobes select
 the bytes of a write, a W1C register clears only in strobed bytes, and an
 action bit takes effect only if its byte is strobed. A write with all strobes
-low to a writable register changes nothing and completes without error. The
-``TAP_WRITE`` action sits in byte 2 (the index), and the value bytes that are
-not strobed keep the last accepted write. ``prdata`` keeps the last read data
+low to a writable register changes nothing and completes without error, while
+such a write to a read-only or unmapped address still gets ``PSLVERR``. The
+``TAP_WRITE`` action sits in byte 2 (the index): a write without that strobe
+does nothing and gets no error, in any state, and the value bytes that are not
+strobed keep the last accepted write. ``prdata`` keeps the last read data
 between reads. ``pprot`` is ignored.
 
 Error cases
@@ -436,15 +605,17 @@ Offset  Name                   Access  Contents
 0x010   STATUS                 RO      state and flags
 0x014   MSE                    RO      [15:0] MSE estimate, as the ``mse`` port
 0x018   GAIN_PHASE             RO      [4:0] ``pga_gain``, [14:8] ``pi_code``
-0x01C   LEVEL                  RO      [12:0] level A
-0x020   TAP_MASK               RO      [25:0] live taps, FFE 0..15 then DFE 1..10
+0x01C   LEVEL                  RO      [12:0] level A, 512 after reset
+0x020   TAP_MASK               RO      [25:0] live taps, FFE 0..15 then DFE 1..10,
+                                       all live after reset
 0x024   TONE_STATUS            RO      tone cell and scan flags
 0x028   TONE0_FREQ             RO      [23:0] frequency word of cell 0
 0x02C   TONE1_FREQ             RO      [23:0] frequency word of cell 1
 0x030   SAT_FLAGS              W1C     [8:0] sticky saturation flags
 0x034   IRQ_STATUS             W1C     [9:0] interrupt status
 0x038   IRQ_ENABLE             RW      [9:0] interrupt enables
-0x03C   BETA                   RO      [9:0] timing bias factor in use
+0x03C   BETA                   RO      [9:0] timing bias factor in use, the class 0
+                                       preset value after reset
 0x040   TAP_WRITE              RW, A   software tap write
 0x080   SHADOW_CTRL            A       [0] CAPTURE
 0x084   SHADOW_LEVEL           RO      [12:0] captured level
@@ -491,8 +662,8 @@ Offset  Name                   Access  Contents
 0x2A4   ERASE_CFG              RW      erasure ratio and guard
 0x2AC   RUN_CFG                RW      run detector threshold and window
 0x2B0   RUN_HOLDOFF            RW      [15:0] run hold-off in symbols
-0x2C0   RFI_DET_THR            RW      [15:0] tone detection threshold on |w|²
-0x2C4   RFI_REL_THR            RW      [15:0] tone release threshold on |w|²
+0x2C0   RFI_DET_THR            RW      [15:0] tone detection threshold on \|w\|²
+0x2C4   RFI_REL_THR            RW      [15:0] tone release threshold on \|w\|²
 0x2C8   RFI_REL_DWELL          RW      [15:0] release dwell in symbols
 0x2CC   RFI_PULLIN_TIMEOUT     RW      [19:0] pull-in timeout in symbols
 0x2D0   RFI_DUP_DIST           RW      [15:0] duplicate distance, frequency LSB
@@ -508,119 +679,122 @@ Fields
 
 Bits not listed read 0 and ignore writes.
 
-================  ======  ===============  =======  ====================================
-Register          Bits    Field            Reset    Meaning
-================  ======  ===============  =======  ====================================
-CTRL              0       ENABLE           1        0 holds the sequencer in IDLE
-CTRL              1       MANUAL           0        fixed taps: AGC leads to MANUAL
-CTRL              2       FREEZE           0        stops FFE, DFE and level updates
-CTRL              3       ACQ_EN           1        tone acquisition scan enable
-CTRL              4       RFI_EN           1        tone cells enable
-CTRL              5       PRUNE_EN         1        prune pass enable
-CTRL              6       BLW_EN           1        BLW estimator enable
-CTRL              7       TR_EN            1        timing loop enable
-CTRL              8       AGC_EN           1        AGC enable, 0 holds ``pga_gain``
-CTRL              16      RESTART          0        A: software restart
-STATUS            2:0     STATE            0        sequencer state
-STATUS            4       LOCK             0        as the ``lock`` port
-STATUS            5       SIGNAL_DETECT    0        signal detect
-STATUS            6       DEC_VALID        0        decisions valid in this state
-STATUS            7       GEAR             0        0 acquisition, 1 tracking
-STATUS            9:8     CABLE_CLASS      0        class of the last preset load
-STATUS            10      RUN_FLAG         0        long run flagged or in hold-off
-STATUS            11      TIMING_HOLD      0        timing hold active
-STATUS            12      BLW_FAST         0        BLW estimator in its fast gear
-STATUS            13      TAP_WRITE_OK     1        a tap write would be accepted
-TONE_STATUS       0       TONE0_LOCK       0        cell 0 reports lock
-TONE_STATUS       1       TONE0_BUSY       0        cell 0 is not free
-TONE_STATUS       2       TONE0_TRACK      0        cell 0 in its tracking gear
-TONE_STATUS       8       TONE1_LOCK       0        cell 1 reports lock
-TONE_STATUS       9       TONE1_BUSY       0        cell 1 is not free
-TONE_STATUS       10      TONE1_TRACK      0        cell 1 in its tracking gear
-TONE_STATUS       16      ACQ_BUSY         0        acquisition scan running
-TAP_WRITE         20:16   INDEX            0        0-15 FFE tap, 16-25 DFE tap 1-10,
-                                                    26 level A, 27 beta
-TAP_WRITE         13:0    VALUE            0        value in the target's format, low
-                                                    bits used for narrower targets
-MU_FFE            4:0     ACQ              9        step shift, acquisition gear
-MU_FFE            12:8    TRACK            13       step shift, tracking gear
-MU_DFE            4:0     ACQ              9
-MU_DFE            12:8    TRACK            13
-MU_LEVEL          4:0     ACQ              9
-MU_LEVEL          12:8    TRACK            13
-MU_BLW            4:0     FAST             6
-MU_BLW            12:8    SLOW             12
-MU_RFI            4:0     W_PULLIN         5        weight step shift, pull-in gear
-MU_RFI            12:8    W_TRACK          8        weight step shift, tracking gear
-MU_RFI            20:16   LEAK             16       weight leak shift
-TR_GAIN           4:0     KP_ACQ           6        proportional shift, acquisition
-TR_GAIN           12:8    KI_ACQ           14       integral shift, acquisition
-TR_GAIN           20:16   KP_TRACK         9        proportional shift, tracking
-TR_GAIN           28:24   KI_TRACK         19       integral shift, tracking
-RFI_PLL           4:0     KP_PULLIN        6
-RFI_PLL           12:8    KI_PULLIN        13
-RFI_PLL           20:16   KP_TRACK         8
-RFI_PLL           28:24   KI_TRACK         16
-DECIM             7:0     DECIM            16       tracking decimation
-TR_LIMIT          7:0     INTERVAL         16       symbols between PI steps
-TR_HOLD           15:0    LENGTH           28       hold length, L + 16
-OFFSET_CFG        4:0     SHIFT            16       offset removal step shift
-MSE_HANDOVER      15:0    THRESHOLD        6554     -16 dB
-MSE_LOCK          15:0    THRESHOLD        2621     -20 dB
-MSE_ALARM         15:0    THRESHOLD        8250     -15 dB
-MSE_CFG           3:0     SHIFT            8        256-symbol time constant
-HANDOVER_DWELL    19:0    DWELL            4096
-LOCK_DWELL        19:0    DWELL            8192
-ALARM_DWELL       19:0    DWELL            65536
-BLIND_TIMEOUT     19:0    TIMEOUT          49152
-SETTLE_DWELL      19:0    DWELL            32768
-PRUNE_THR         12:0    THRESHOLD        24       in FFE coefficient LSB (2^-11)
-PRUNE_GUARD       15:0    GUARD            262      MSE rise that fails a pass
-PRUNE_GUARD       19:16   STEP             1        threshold lowered by thr >> STEP
-PRUNE_WINDOW      19:0    WINDOW           65536
-PRUNE_BACKOFF     19:0    BACKOFF          131072
-PRESET_CLASS      4:0     GAIN1            8        class boundaries on the gain code
-PRESET_CLASS      12:8    GAIN2            10
-PRESET_CLASS      20:16   GAIN3            12
-PRESET_CLASS      24      FORCE            0        use CLASS instead of the gain code
-PRESET_CLASS      29:28   CLASS            0
-ACTIVITY          15:0    DWELL            2048     window for the +-1 decision density
-ACTIVITY          23:16   MINIMUM          64       minimum +-1 decisions per window
-AGC_TARGET        7:0     TARGET           32       mean |adc| target in codes
-AGC_DEADBAND      7:0     ACQ              3        in codes
-AGC_DEADBAND      15:8    TRACK            10       in 1/64 of the level at entry
-AGC_WINDOW        3:0     WINDOW           8        window of 2^WINDOW symbols
-AGC_WINDOW        7:4     SETTLE           4        windows without a step
-AGC_CLIP          7:0     LIMIT            4        clipped samples per window
-SD_THRESHOLD      15:0    THRESHOLD        1024     line-referred mean, 1/256 code
-SD_DWELL          15:0    DWELL            1024     symbols
-ERASE_ABS         12:0    THRESHOLD        512      0.5 full scale
-ERASE_CFG         3:0     RATIO            6        multiple of the running RMS
-ERASE_CFG         15:8    GUARD            8        symbols after an erasure
-RUN_CFG           7:0     THRESHOLD        160      |running mean| in 1/256
-RUN_CFG           11:8    SHIFT            6        running mean over 2^SHIFT symbols
-RUN_HOLDOFF       15:0    HOLDOFF          512      symbols
-RFI_DET_THR       15:0    THRESHOLD        64
-RFI_REL_THR       15:0    THRESHOLD        32
-RFI_REL_DWELL     15:0    DWELL            2048
-RFI_PULLIN_TIMEOUT 19:0   TIMEOUT          32768
-RFI_DUP_DIST      15:0    DISTANCE         512
-RFI_DUP_DWELL     15:0    DWELL            4096
-RFI_PHASE_THR     11:0    THRESHOLD        256
-ACQ_CFG           2:0     AVERAGE          1        scans averaged, 2^AVERAGE
-ACQ_CFG           7:4     FLOOR_RATIO      4        peak over floor, as a shift
-ACQ_DET_THR       23:0    THRESHOLD        65536
-ACQ_REST          15:0    REST             1024     symbols between scans
-================  ======  ===============  =======  ====================================
+====================  ======  ===============  =======  ====================================
+Register              Bits    Field            Reset    Meaning
+====================  ======  ===============  =======  ====================================
+CTRL                  0       ENABLE           1        0 holds the sequencer in IDLE
+CTRL                  1       MANUAL           0        fixed taps: AGC leads to MANUAL
+CTRL                  2       FREEZE           0        stops FFE, DFE and level updates
+CTRL                  3       ACQ_EN           1        tone acquisition scan enable
+CTRL                  4       RFI_EN           1        tone cells enable
+CTRL                  5       PRUNE_EN         1        prune pass enable
+CTRL                  6       BLW_EN           1        BLW estimator enable
+CTRL                  7       TR_EN            1        timing loop enable
+CTRL                  8       AGC_EN           1        AGC enable, 0 holds ``pga_gain``
+CTRL                  16      RESTART          0        A: software restart
+STATUS                2:0     STATE            0        sequencer state
+STATUS                4       LOCK             0        as the ``lock`` port
+STATUS                5       SIGNAL_DETECT    0        signal detect
+STATUS                6       DEC_VALID        0        decisions valid in this state
+STATUS                7       GEAR             0        0 acquisition, 1 tracking
+STATUS                9:8     CABLE_CLASS      0        class of the last preset load
+STATUS                10      RUN_FLAG         0        long run flagged or in hold-off
+STATUS                11      TIMING_HOLD      0        timing hold active
+STATUS                12      BLW_FAST         0        BLW estimator in its fast gear
+STATUS                13      TAP_WRITE_OK     1        a tap write would be accepted
+TONE_STATUS           0       TONE0_LOCK       0        cell 0 reports lock
+TONE_STATUS           1       TONE0_BUSY       0        cell 0 is not free
+TONE_STATUS           2       TONE0_TRACK      0        cell 0 in its tracking gear
+TONE_STATUS           8       TONE1_LOCK       0        cell 1 reports lock
+TONE_STATUS           9       TONE1_BUSY       0        cell 1 is not free
+TONE_STATUS           10      TONE1_TRACK      0        cell 1 in its tracking gear
+TONE_STATUS           16      ACQ_BUSY         0        acquisition scan running
+TAP_WRITE             20:16   INDEX            0        0-15 FFE tap, 16-25 DFE tap 1-10,
+                                                        26 level A, 27 beta
+TAP_WRITE             13:0    VALUE            0        value in the target's format, low
+                                                        bits used for narrower targets
+MU_FFE                4:0     ACQ              9        step shift, acquisition gear
+MU_FFE                12:8    TRACK            13       step shift, tracking gear
+MU_DFE                4:0     ACQ              9
+MU_DFE                12:8    TRACK            13
+MU_LEVEL              4:0     ACQ              9
+MU_LEVEL              12:8    TRACK            13
+MU_BLW                4:0     FAST             5
+MU_BLW                12:8    SLOW             5
+MU_RFI                4:0     W_PULLIN         5        weight step shift, pull-in gear
+MU_RFI                12:8    W_TRACK          8        weight step shift, tracking gear
+MU_RFI                20:16   LEAK             16       weight leak shift
+TR_GAIN               4:0     KP_ACQ           6        proportional shift, acquisition
+TR_GAIN               12:8    KI_ACQ           14       integral shift, acquisition
+TR_GAIN               20:16   KP_TRACK         9        proportional shift, tracking
+TR_GAIN               28:24   KI_TRACK         19       integral shift, tracking
+RFI_PLL               4:0     KP_PULLIN        10
+RFI_PLL               12:8    KI_PULLIN        17
+RFI_PLL               20:16   KP_TRACK         12
+RFI_PLL               28:24   KI_TRACK         20
+DECIM                 7:0     DECIM            16       tracking decimation
+TR_LIMIT              7:0     INTERVAL         16       symbols between PI steps
+TR_HOLD               15:0    LENGTH           28       hold length, L + 16
+OFFSET_CFG            4:0     SHIFT            16       offset removal step shift
+MSE_HANDOVER          15:0    THRESHOLD        6554     -16 dB
+MSE_LOCK              15:0    THRESHOLD        2621     -20 dB
+MSE_ALARM             15:0    THRESHOLD        8250     -15 dB
+MSE_CFG               3:0     SHIFT            8        256-symbol time constant
+HANDOVER_DWELL        19:0    DWELL            4096
+LOCK_DWELL            19:0    DWELL            8192
+ALARM_DWELL           19:0    DWELL            65536
+BLIND_TIMEOUT         19:0    TIMEOUT          49152
+SETTLE_DWELL          19:0    DWELL            32768
+PRUNE_THR             12:0    THRESHOLD        24       in FFE coefficient LSB (2^-11)
+PRUNE_GUARD           15:0    GUARD            262      MSE rise that fails a pass
+PRUNE_GUARD           19:16   STEP             1        threshold lowered by thr >> STEP
+PRUNE_WINDOW          19:0    WINDOW           65536
+PRUNE_BACKOFF         19:0    BACKOFF          131072
+PRESET_CLASS          4:0     GAIN1            4        class boundaries on the gain code
+PRESET_CLASS          12:8    GAIN2            6
+PRESET_CLASS          20:16   GAIN3            7
+PRESET_CLASS          24      FORCE            0        use CLASS instead of the gain code
+PRESET_CLASS          29:28   CLASS            0
+ACTIVITY              15:0    DWELL            2048     window for the +-1 decision density
+ACTIVITY              23:16   MINIMUM          64       minimum +-1 decisions per window
+AGC_TARGET            7:0     TARGET           18       mean \|adc\| target in codes
+AGC_DEADBAND          7:0     ACQ              3        in codes
+AGC_DEADBAND          15:8    TRACK            10       in 1/64 of the level at entry
+AGC_WINDOW            3:0     WINDOW           8        window of 2^WINDOW symbols
+AGC_WINDOW            7:4     SETTLE           4        windows without a step
+AGC_CLIP              7:0     LIMIT            4        clipped samples per window
+SD_THRESHOLD          15:0    THRESHOLD        1024     line-referred mean, 1/256 code
+SD_DWELL              15:0    DWELL            1024     symbols
+ERASE_ABS             12:0    THRESHOLD        512      0.5 full scale
+ERASE_CFG             3:0     RATIO            6        multiple of the running RMS
+ERASE_CFG             15:8    GUARD            8        symbols after an erasure
+RUN_CFG               7:0     THRESHOLD        224      \|running mean\| in 1/256
+RUN_CFG               11:8    SHIFT            3        running mean over 2^SHIFT symbols
+RUN_HOLDOFF           15:0    HOLDOFF          1024     symbols
+RFI_DET_THR           15:0    THRESHOLD        32       \|w\|² in U4.12
+RFI_REL_THR           15:0    THRESHOLD        16       \|w\|² in U4.12
+RFI_REL_DWELL         15:0    DWELL            2048
+RFI_PULLIN_TIMEOUT    19:0    TIMEOUT          16384
+RFI_DUP_DIST          15:0    DISTANCE         512
+RFI_DUP_DWELL         15:0    DWELL            4096
+RFI_PHASE_THR         11:0    THRESHOLD        256
+ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
+ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
+ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
+ACQ_REST              15:0    REST             1024     symbols between scans
+====================  ======  ===============  =======  ====================================
 
 Interrupts
 ~~~~~~~~~~
 
-``IRQ_STATUS`` bits are set by events and cleared by writing 1. The
+``IRQ_STATUS`` bits are set by events and cleared by writing 1. ``IRQ_ENABLE``
+resets to 0. The
 ``SATURATION`` bit is set in every cycle with a saturation, not only when a
 ``SAT_FLAGS`` bit first becomes set. An event in the
 same cycle as the clear of its bit wins, so the bit stays set. ``irq`` is high
-one cycle after any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+one cycle after any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``, so in
+the access phase of a read, ``irq`` equals the OR of the enabled status bits
+that the read returns.
 
 ===  ==============  =====================================================
 Bit  Name            Event
@@ -634,7 +808,8 @@ Bit  Name            Event
 6    TONE1_ACQUIRED  cell 1 starts to report lock
 7    TONE1_LOST      cell 1 stops reporting lock
 8    SATURATION      any narrowing saturates
-9    AGC_LIMIT       the AGC wants to step past code 0 or 31
+9    AGC_LIMIT       the AGC wants to step past code 0 or 31, or more than
+                     8 codes away from its code at entry into tracking
 ===  ==============  =====================================================
 
 ``SAT_FLAGS`` holds one sticky bit per group: 0 front end, 1 FFE output,
@@ -681,4 +856,5 @@ Interrupt clear and a new event on the same bit    event wins, the bit stays set
 Software restart and an APB write                  the write completes
 Software restart and signal loss                   IDLE, one ``SIGNAL_LOST`` event
 Freeze and an update in flight                     the update is dropped
+Software tap write and an FFE update in flight     the update is dropped
 =================================================  ==========================================
