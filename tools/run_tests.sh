@@ -2,7 +2,7 @@
 # Testbench runs in the simulator and in Verilator
 #
 # usage: run_tests.sh SUITES BUILD_DIR [poppy] [verilator]
-# SUITES lines: SUITE TOP FILE_LISTS(comma separated) TEST_LIST
+# SUITES lines: SUITE TOP FILE_LISTS TEST_LISTS (both comma separated)
 # TEST_LIST lines: NAME [+PLUSARG ...] [CYCLE_LIMIT]; '#' starts a comment.
 # KNOWN (optional file) lines: SIM SUITE/NAME REASON, for failures in the known-issues list.
 set -u
@@ -62,6 +62,10 @@ run_one() {
   if [ -n "${KNOWN:-}" ] && [ -f "$KNOWN" ] && grep -q -E "^($sim|any) $suite/$name( |$)" "$KNOWN"; then
     known=yes
   fi
+  # A failed assertion fails the test even where the test's own line says PASSED
+  if grep -q -E "Assertion failed|^%Error|^Error:" "$log"; then
+    [ "$status" -eq 0 ] && status=1
+  fi
   if [ $status -eq 0 ] && grep -q -E "^TEST (${suite}_)?$name PASSED" "$log"; then
     if [ $known = yes ]; then
       echo "PASS $sim $suite/$name (${seconds}s), listed as a known issue: take it off the list"
@@ -106,7 +110,7 @@ while read -r suite top lists list; do
     for sim in $sims; do
       echo "$sim $suite $top $lists $name$args"
     done
-  done < <(grep -v -E '^\s*(#|$)' "$list")
+  done < <(cat ${list//,/ } | grep -v -E '^\s*(#|$)')
 done < <(grep -v -E '^\s*(#|$)' "$suites") > "$build/jobs.txt"
 expected=$(wc -l < "$build/jobs.txt")
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" | tee "$results"

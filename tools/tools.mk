@@ -18,4 +18,9 @@ elab:
 test:
 	@bash $(TOOLS_DIR)/run_tests.sh $(SUITES) $(BUILD)/sim $(SIMS)
 
+# Planted one-line faults, each run against its test in the simulator
+.PHONY: mutants
+mutants:
+	@python3 dv/mutants/mutants.py --build $(BUILD) --simulator poppy
+
 include $(TOOLS_DIR)/synth.mk
