@@ -499,12 +499,13 @@ def suites():
         words = line.split()
         if len(words) != 4 or words[0].startswith("#"):
             continue
-        suite, top, lists, test_list = words
+        suite, top, lists, test_lists = words
         tests = {}
-        for test_line in (ROOT / test_list).read_text().splitlines():
-            test_words = test_line.split()
-            if test_words and not test_words[0].startswith("#"):
-                tests[test_words[0]] = test_line
+        for test_list in test_lists.split(","):
+            for test_line in (ROOT / test_list).read_text().splitlines():
+                test_words = test_line.split()
+                if test_words and not test_words[0].startswith("#"):
+                    tests[test_words[0]] = test_line
         found[suite] = {"top": top, "lists": lists.split(","), "tests": tests}
     return found
 
@@ -694,9 +695,10 @@ def check(args):
 
 
 def main():
+    global SIMULATOR
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build", help="build folder, relative to the root")
-    parser.add_argument("--simulator", default=SIMULATOR,
+    parser.add_argument("--simulator", default="verilator",
                         help="simulator name that the test runner takes")
     modes = parser.add_mutually_exclusive_group()
     modes.add_argument("--draw", action="store_true", help="add rows to the table")
@@ -706,7 +708,6 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit in seconds")
     parser.add_argument("ids", nargs="*", help="run only these rows")
     args = parser.parse_args()
-    global SIMULATOR
     SIMULATOR = args.simulator
     try:
         if args.draw:
