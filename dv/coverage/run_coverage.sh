@@ -1,0 +1,109 @@
+#!/usr/bin/env bash
+# Line and branch coverage of the RTL over the test suites
+#
+# usage: run_coverage.sh [SUITES] [BUILD_DIR]
+set -u
+suites=${1:-dv/tests/suites.txt}
+build=${2:-build/coverage}
+jobs=${JOBS:-$(nproc)}
+root=$(pwd)
+extra_top="dv/checkers/amq_cover.sv dv/checkers/amq_loss_checker.sv"
+status=0
+
+rm -rf "$build/data" "$build/logs"
+mkdir -p "$build/data" "$build/logs"
+
+# Name the sources of a suite, the cover points and added checkers on the top level
+sources() {
+  local lists=$1 top=$2 out="" list file
+  for list in ${lists//,/ }; do out="$out -f $list"; done
+  if [ "$top" = tb_top ]; then
+    for file in $extra_top; do
+      if ! cat ${lists//,/ } | grep -q -x "$file"; then out="$out $file"; fi
+    done
+    out="$out $root/dv/tests/amq_header_dpi.c"
+  fi
+  echo "$out"
+}
+
+# Build one suite with line, branch and cover property counters
+build_suite() {
+  local suite=$1 top=$2 lists=$3
+  echo "build: $suite"
+  verilator --binary --timing --assert --coverage-line --coverage-user \
+    -Wno-fatal -Wno-lint -Wno-style -O2 --x-assign unique --x-initial unique \
+    -j "$jobs" --top-module "$top" --Mdir "$build/obj_$suite" -o tb \
+    -CFLAGS "-O1 -I$root/sw" $(sources "$lists" "$top") > "$build/logs/build_$suite.log" 2>&1
+}
+
+# Run one test, which writes its counts only if it ends without an error
+run_one() {
+  local suite=$1 name=$2
+  shift 2
+  local log="$build/logs/$suite.$name.log" data="$build/data/$suite.$name.dat" start seconds
+  start=$(date +%s)
+  timeout 3600 "$build/obj_$suite/tb" +TEST="$name" "$@" +verilator+rand+reset+2 \
+    +verilator+coverage+file+"$data" > "$log" 2>&1
+  seconds=$(($(date +%s) - start))
+  if [ -f "$data" ]; then
+    echo "ran $suite/$name (${seconds}s)"
+  else
+    echo "NO DATA $suite/$name (${seconds}s): $(grep -m1 -E 'FAILED|Error|error' "$log" | cut -c1-120)"
+  fi
+}
+export -f run_one
+export build
+
+# Build every suite
+built=""
+while read -r suite top lists list; do
+  if build_suite "$suite" "$top" "$lists"; then
+    built="$built $suite"
+  else
+    echo "build of $suite failed, see $build/logs/build_$suite.log"
+    tail -n 10 "$build/logs/build_$suite.log"
+    status=1
+  fi
+done < <(grep -v -E '^\s*(#|$)' "$suites")
+
+# List the tests of the built suites
+while read -r suite top lists list; do
+  case " $built " in *" $suite "*) ;; *) continue ;; esac
+  while read -r name rest; do
+    args=""
+    for word in $rest; do
+      case $word in
+        +TEST=*) ;;
+        +*) args="$args $word" ;;
+        *[!0-9]*) ;;
+        *) args="$args +MAX_CYCLES=$word" ;;
+      esac
+    done
+    echo "$suite $name$args"
+  done < <(cat ${list//,/ } | grep -v -E '^\s*(#|$)')
+done < <(grep -v -E '^\s*(#|$)' "$suites") > "$build/jobs.txt"
+
+# Run them in parallel
+echo "running $(wc -l < "$build/jobs.txt") tests on $jobs jobs"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" | tee "$build/runs.txt"
+
+# Merge the counts and report on the RTL
+shopt -s nullglob
+data=("$build"/data/*.dat)
+if [ ${#data[@]} -eq 0 ]; then
+  echo "coverage: no test wrote any counts"
+  exit 1
+fi
+echo "merge: ${#data[@]} of $(wc -l < "$build/jobs.txt") tests"
+verilator_coverage --write "$build/merged.dat" "${data[@]}" > "$build/logs/merge.log" 2>&1 || {
+  echo "coverage: merge failed, see $build/logs/merge.log"
+  exit 1
+}
+verilator_coverage --annotate "$build/annotated" --annotate-min 1 "$build/merged.dat" \
+  > "$build/logs/annotate.log" 2>&1
+
+python3 dv/coverage/coverage_report.py --data "$build/merged.dat" \
+  --exclusions dv/coverage/exclusions.txt --target 90 --runs "$build/runs.txt" || status=1
+
+if [ $status -ne 0 ]; then echo "coverage: FAILED"; else echo "coverage: passed"; fi
+exit $status

@@ -1,0 +1,144 @@
+// Sequencer retrain and signal loss proof harness
+
+module amq_seq_formal
+  import amq_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          dec_valid,
+    input symbol_t                       dec_symbol,
+    input logic                          signal_detect,
+    input logic                          agc_settled,
+    input logic                          agc_step,
+    input logic                          run_active,
+    input logic                          blw_fast,
+    input logic                          burst,
+    input logic    [          CELLS-1:0] cell_pullin,
+    input cfg_t                          cfg,
+    input logic                          restart,
+    input logic    [FFE_TAPS*COEF_W-1:0] ffe_coef_flat,
+    input logic    [ DFE_TAPS*DFE_W-1:0] dfe_coef_flat,
+    input mse_t                          mse,
+    input level_t                        level,
+    input logic    [          PGA_W-1:0] pga_gain
+);
+
+  amq_dec_if dec ();
+  amq_ctrl_if ctrl ();
+  amq_reg_if regbus ();
+
+  logic               lock;
+  logic               armed;
+  logic               unused_lock;
+  state_e             state;
+  state_e             state_last;
+  logic               alarm_condition;
+  logic   [DWELL_W:0] alarm_run;
+  logic   [DWELL_W:0] alarm_run_plus;
+  logic   [DWELL_W:0] alarm_limit;
+  logic               alarm_due;
+  logic               alarm_due_last;
+  logic               idle_cause;
+  logic               idle_cause_last;
+  logic               loss_due;
+  logic               loss_due_last;
+  logic               idle_quiet_last;
+
+  // Drive the unit's inputs from free signals
+  assign dec.valid          = dec_valid;
+  assign dec.symbol         = dec_symbol;
+  assign dec.slicer_in      = '0;
+  assign dec.error          = '0;
+  assign dec.erase          = 1'b0;
+  assign dec.adapt_ok       = 1'b0;
+  assign dec.level          = '0;
+  assign ctrl.signal_detect = signal_detect;
+  assign ctrl.agc_settled   = agc_settled;
+  assign ctrl.agc_step      = agc_step;
+  assign ctrl.run_active    = run_active;
+  assign ctrl.blw_fast      = blw_fast;
+  assign ctrl.burst         = burst;
+  assign ctrl.cell_pullin   = cell_pullin;
+  assign regbus.cfg         = cfg;
+  assign regbus.restart     = restart;
+  assign regbus.mse         = mse;
+  assign regbus.level       = level;
+  assign regbus.pga_gain    = pga_gain;
+
+  for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
+    assign regbus.ffe_coef[k] = ffe_coef_flat[k*COEF_W+:COEF_W];
+  end
+
+  for (genvar k = 0; k < DFE_TAPS; k++) begin : g_dfe
+    assign regbus.dfe_coef[k] = dfe_coef_flat[k*DFE_W+:DFE_W];
+  end
+
+  amq_seq u_seq (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .dec   (dec),
+      .ctrl  (ctrl),
+      .regbus(regbus),
+      .lock  (lock)
+  );
+
+  assign state = ctrl.state;
+
+  assign unused_lock = lock;
+
+  // Start every check after the first reset cycle. The harness's own flags
+  // start known, which a formal tool takes from the initial block.
+  initial armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
+  // Count consecutive TRACK symbols above the alarm threshold
+  assign alarm_condition = (state == ST_TRACK) && (mse > cfg.mse_alarm);
+  assign alarm_run_plus  = alarm_run + (DWELL_W + 1)'(1);
+  assign alarm_limit     = (cfg.alarm_dwell == '0) ? (DWELL_W + 1)'(1) : {1'b0, cfg.alarm_dwell};
+  assign alarm_due       = alarm_condition && (alarm_run_plus >= alarm_limit);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !alarm_condition) alarm_run <= '0;
+    else if (!alarm_run_plus[DWELL_W]) alarm_run <= alarm_run_plus;
+  end
+
+  // Note the requests that send any state to IDLE, and signal loss
+  assign idle_cause = !cfg.enable || restart || !signal_detect || u_seq.activity_low;
+  assign loss_due = (state != ST_IDLE) && (!signal_detect ||
+      (u_seq.activity_low && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL})));
+
+  always_ff @(posedge clk) begin
+    state_last      <= state;
+    alarm_due_last  <= rst_n && alarm_due;
+    idle_cause_last <= idle_cause;
+    loss_due_last   <= rst_n && loss_due;
+    idle_quiet_last <= rst_n && (state == ST_IDLE) && !signal_detect;
+  end
+
+  always_comb begin
+    if (armed && rst_n) begin
+      // Check the retrain at the end of the alarm dwell, unless IDLE takes precedence
+      assert (!alarm_due_last || (state == ST_BLIND) || ((state == ST_IDLE) && idle_cause_last));
+
+      // Check that signal loss reaches IDLE in the next cycle and raises its event,
+      // and that IDLE is not left without signal detect
+      assert (!loss_due_last || ((state == ST_IDLE) && regbus.ev_signal_lost));
+      assert (!idle_quiet_last || (state == ST_IDLE));
+
+      // Check that TRACK is left only for BLIND or IDLE
+      assert (!(state_last == ST_TRACK) || (state inside {ST_TRACK, ST_BLIND, ST_IDLE}));
+
+      // Reach a retrain and a signal loss
+      cover (alarm_due_last && (state == ST_BLIND));
+      cover (loss_due_last && (state_last == ST_TRACK));
+
+      // Keep the dwell counter equal to the alarm run in TRACK, an induction lemma
+      assert ((state != ST_TRACK) || alarm_run[DWELL_W] ||
+              (u_seq.dwell_count == alarm_run[DWELL_W-1:0]));
+    end
+  end
+
+endmodule

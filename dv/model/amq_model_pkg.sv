@@ -1,0 +1,575 @@
+// Receiver reference model
+
+// Waive the file name check: the classes live in the package that names this file
+// verilator lint_off DECLFILENAME
+
+package amq_model_pkg;
+
+  import amq_pkg::*;
+
+  localparam int PHASES = 128;
+  localparam int PRE_TAPS = 4;
+  localparam int MAX_LAG = 256;
+  localparam int SOLVE_N = FFE_TAPS + DFE_TAPS;
+  localparam real PI = 3.14159265358979323846;
+
+  typedef real ffe_real_t[FFE_TAPS];
+  typedef real dfe_real_t[DFE_TAPS];
+  typedef int ffe_code_t[FFE_TAPS];
+  typedef int dfe_code_t[DFE_TAPS];
+
+  // MLT-3 symbol autocorrelation
+  function automatic real mlt3_autocorrelation(int lag);
+    int magnitude = lag < 0 ? -lag : lag;
+    return 0.5 * (2.0 ** (-real'(magnitude) / 2.0)) * $cos(PI * real'(magnitude) / 4.0);
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic real to_db(real value);
+    if (value <= 0.0) return -999.0;
+    return 10.0 * $log10(value);
+  endfunction
+
+  function automatic real pga_linear(int code);
+    return 10.0 ** (real'(code - PGA_ZERO_DB) / 20.0);
+  endfunction
+
+  // Round to a signed format and saturate
+  function automatic int to_signed_code(real value, int frac, int width);
+    real scaled = value * (2.0 ** frac);
+    int  limit = (1 << (width - 1)) - 1;
+    real rounded = $floor(scaled + 0.5);
+    if (rounded > real'(limit)) return limit;
+    if (rounded < -real'(limit) - 1.0) return -limit - 1;
+    return int'(rounded);
+  endfunction
+
+  function automatic int to_unsigned_code(real value, int frac, int width);
+    real rounded = $floor(value * (2.0 ** frac) + 0.5);
+    int  limit = (1 << width) - 1;
+    if (rounded > real'(limit)) return limit;
+    if (rounded < 0.0) return 0;
+    return int'(rounded);
+  endfunction
+
+  function automatic int sign_extend(int value, int width);
+    int shift = 32 - width;
+    return (value <<< shift) >>> shift;
+  endfunction
+
+  // Round to a signed format and saturate, in real
+  function automatic real quantize(real value, int frac, int width);
+    return real'(to_signed_code(value, frac, width)) / (2.0 ** frac);
+  endfunction
+
+  // Scale a tap solved for A = 1 and line volts at 0 dB to the coefficient formats
+  function automatic int ffe_code(real normalized, real level, int pga);
+    return to_signed_code(normalized * level / pga_linear(pga), COEF_FRAC, COEF_W);
+  endfunction
+
+  function automatic int dfe_code(real normalized, real level);
+    return to_signed_code(normalized * level, DFE_FRAC, DFE_W);
+  endfunction
+
+  function automatic int level_code(real level);
+    return to_unsigned_code(level, LEVEL_FRAC, LEVEL_W);
+  endfunction
+
+  // Cable pulse response, oversampled
+  class amq_pulse;
+    real points[];
+    int oversample;
+    int peak;
+
+    function bit load(string path);
+      int file;
+      string line;
+      int count;
+      int start;
+      int index;
+      real value;
+      string tag;
+
+      file = $fopen(path, "r");
+      if (file == 0) begin
+        $display("[model] cannot open %s", path);
+        return 0;
+      end
+      count = 0;
+      index = 0;
+      while (!$feof(
+          file
+      )) begin
+        line = "";
+        void'($fgets(line, file));
+        if (line.len() == 0 || line.getc(0) == "#") continue;
+        if (count == 0) begin
+          if ($sscanf(
+                  line, "%s %d %d %d", tag, oversample, count, start
+              ) != 4 || tag != "OS" || start < 0) begin
+            $display("[model] bad pulse header in %s", path);
+            $fclose(file);
+            return 0;
+          end
+          points = new[count];
+          continue;
+        end
+        if (index < count && $sscanf(line, "%f", value) == 1) begin
+          points[index] = value;
+          index++;
+        end
+      end
+      $fclose(file);
+      if (index != count) begin
+        $display("[model] %s holds %0d of %0d points", path, index, count);
+        return 0;
+      end
+
+      peak = 0;
+      foreach (points[i]) if (points[i] > points[peak]) peak = i;
+      return 1;
+    endfunction
+
+    function int post_taps();
+      return (points.size() - peak) / oversample + 1;
+    endfunction
+
+    // Sample the pulse at one symbol per tap, main sample at the peak minus T/2 plus tau
+    function void channel(int tau, ref real h[]);
+      int start = peak - oversample / 2 + tau * oversample / PHASES;
+      int taps = PRE_TAPS + post_taps() + 1;
+      h = new[taps];
+      for (int j = 0; j < taps; j++) begin
+        int index = start + oversample * (j - PRE_TAPS);
+        h[j] = (index >= 0 && index < points.size()) ? points[index] : 0.0;
+      end
+    endfunction
+  endclass
+
+  // Joint FFE and DFE MMSE solution for MLT-3 symbols
+  class amq_mmse_solver;
+    // Waive the unused check: these fields are read through handles from outside the class
+    // verilator lint_off UNUSEDSIGNAL
+    real ffe[FFE_TAPS];
+    real dfe[DFE_TAPS];
+    // verilator lint_on UNUSEDSIGNAL
+    real mse;
+    real expect_z;
+    real expect_xa;
+
+    // Solve for target a(n) with h[j] the response j - PRE_TAPS symbols after the main sample
+    function void solve_channel(ref real h[], input real noise_var);
+      real matrix[SOLVE_N][SOLVE_N];
+      real lower[SOLVE_N][SOLVE_N];
+      real target[SOLVE_N];
+      real forward[SOLVE_N];
+      real weights[SOLVE_N];
+      real pulse_corr[2*MAX_LAG+1];
+      int taps = h.size();
+
+      // Correlate the pulse with itself
+      foreach (pulse_corr[d]) pulse_corr[d] = 0.0;
+      for (int j1 = 0; j1 < taps; j1++)
+      for (int j2 = 0; j2 < taps; j2++) pulse_corr[j2-j1+MAX_LAG] += h[j1] * h[j2];
+
+      // Fill regressor covariance and cross-correlation
+      for (int i = 0; i < FFE_TAPS; i++) begin
+        for (int l = 0; l < FFE_TAPS; l++) begin
+          real sum = 0.0;
+          for (int d = -(taps - 1); d <= taps - 1; d++)
+          sum += pulse_corr[d+MAX_LAG] * mlt3_autocorrelation(l - i + d);
+          matrix[i][l] = sum + (i == l ? noise_var : 0.0);
+        end
+        for (int k = 1; k <= DFE_TAPS; k++) begin
+          real sum = 0.0;
+          for (int j = 0; j < taps; j++)
+          sum += h[j] * mlt3_autocorrelation(FFE_CURSOR - i - (j - PRE_TAPS) + k);
+          matrix[i][FFE_TAPS+k-1] = -sum;
+          matrix[FFE_TAPS+k-1][i] = -sum;
+        end
+        target[i] = 0.0;
+        for (int j = 0; j < taps; j++)
+        target[i] += h[j] * mlt3_autocorrelation(FFE_CURSOR - i - (j - PRE_TAPS));
+      end
+      for (int k = 1; k <= DFE_TAPS; k++) begin
+        for (int l = 1; l <= DFE_TAPS; l++)
+        matrix[FFE_TAPS+k-1][FFE_TAPS+l-1] = mlt3_autocorrelation(l - k);
+        target[FFE_TAPS+k-1] = -mlt3_autocorrelation(k);
+      end
+
+      // Factor by Cholesky
+      for (int i = 0; i < SOLVE_N; i++) begin
+        for (int j = 0; j <= i; j++) begin
+          real sum = matrix[i][j];
+          for (int k = 0; k < j; k++) sum -= lower[i][k] * lower[j][k];
+          if (i == j) lower[i][i] = $sqrt(sum > 0.0 ? sum : 1.0e-30);
+          else lower[i][j] = sum / lower[j][j];
+        end
+        for (int j = i + 1; j < SOLVE_N; j++) lower[i][j] = 0.0;
+      end
+
+      // Substitute forward and back
+      for (int i = 0; i < SOLVE_N; i++) begin
+        real sum = target[i];
+        for (int k = 0; k < i; k++) sum -= lower[i][k] * forward[k];
+        forward[i] = sum / lower[i][i];
+      end
+      for (int i = SOLVE_N - 1; i >= 0; i--) begin
+        real sum = forward[i];
+        for (int k = i + 1; k < SOLVE_N; k++) sum -= lower[k][i] * weights[k];
+        weights[i] = sum / lower[i][i];
+      end
+
+      mse = mlt3_autocorrelation(0);
+      for (int i = 0; i < SOLVE_N; i++) mse -= target[i] * weights[i];
+      for (int i = 0; i < FFE_TAPS; i++) ffe[i] = weights[i];
+      for (int k = 0; k < DFE_TAPS; k++) dfe[k] = weights[FFE_TAPS+k];
+
+      // Take the timing detector terms on the pre-FFE samples
+      expect_z  = 0.0;
+      expect_xa = 0.0;
+      for (int j = 0; j < taps; j++) begin
+        int lag = j - PRE_TAPS;
+        expect_z += h[j] * (mlt3_autocorrelation(lag - 1) - mlt3_autocorrelation(lag + 1));
+        expect_xa += h[j] * mlt3_autocorrelation(lag);
+      end
+    endfunction
+  endclass
+
+  // Key and value lines of an MMSE result file
+  class amq_mmse_file;
+    // Waive the unused check: these fields are read through handles from outside the class
+    // verilator lint_off UNUSEDSIGNAL
+    string path;
+    real sigma;
+    real noise_var;
+    int pga;
+    int best_phase;
+    real best_mse_db;
+    real beta;
+    int beta_q;
+    int eq_phase;
+    real eq_mse_db;
+    real ffe[];
+    real dfe[];
+    real mse_db_by_phase[];
+    // verilator lint_on UNUSEDSIGNAL
+
+    function bit load(string file_path);
+      int file;
+      string key;
+      int found = 0;
+
+      path = file_path;
+      pga = -1;
+      ffe = new[FFE_TAPS];
+      dfe = new[DFE_TAPS];
+      mse_db_by_phase = new[PHASES];
+      file = $fopen(file_path, "r");
+      if (file == 0) begin
+        $display("[model] cannot open %s", file_path);
+        return 0;
+      end
+
+      // Read key and value tokens, skipping comment lines
+      while ($fscanf(
+          file, "%s", key
+      ) == 1) begin
+        if (key.getc(0) == "#") begin
+          void'($fgets(key, file));
+          continue;
+        end
+        case (key)
+          "sigma": found += $fscanf(file, "%f", sigma);
+          "noise_var": found += $fscanf(file, "%f", noise_var);
+          "pga": void'($fscanf(file, "%d", pga));
+          "best_phase": found += $fscanf(file, "%d", best_phase);
+          "best_mse_db": found += $fscanf(file, "%f", best_mse_db);
+          "beta": found += $fscanf(file, "%f", beta);
+          "beta_q": found += $fscanf(file, "%d", beta_q);
+          "eq_phase": found += $fscanf(file, "%d", eq_phase);
+          "eq_mse_db": found += $fscanf(file, "%f", eq_mse_db);
+          "ffe": found += read_list(file, ffe);
+          "dfe": found += read_list(file, dfe);
+          "mse_db_by_phase": found += read_list(file, mse_db_by_phase);
+          default: void'($fgets(key, file));
+        endcase
+      end
+      $fclose(file);
+      if (found != 11) begin
+        $display("[model] %s: %0d of 11 keys read", file_path, found);
+        return 0;
+      end
+      return 1;
+    endfunction
+
+    local function int read_list(int file, ref real values[]);
+      foreach (values[i]) if ($fscanf(file, "%f", values[i]) != 1) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  // Compare the solver with a result file, return the number of mismatches
+  function automatic int mmse_cross_check(amq_pulse pulse, amq_mmse_file result, real tap_tolerance,
+                                          real db_tolerance);
+    amq_mmse_solver solver = new();
+    real h[];
+    real largest;
+    real best_mse;
+    int best = 0;
+    int errors = 0;
+    real beta;
+
+    // Scan every phase against the per-phase bound
+    best_mse = 1.0e30;
+    for (int tau = 0; tau < PHASES; tau++) begin
+      pulse.channel(tau, h);
+      solver.solve_channel(h, result.noise_var);
+      if (solver.mse < best_mse) begin
+        best_mse = solver.mse;
+        best = tau;
+      end
+      if (magnitude(to_db(solver.mse) - result.mse_db_by_phase[tau]) > db_tolerance) begin
+        $display("[model] phase %0d: MSE %.3f dB, file %.3f dB", tau, to_db(solver.mse),
+                 result.mse_db_by_phase[tau]);
+        errors++;
+      end
+    end
+    if (best != result.best_phase) begin
+      $display("[model] best phase %0d, file %0d", best, result.best_phase);
+      errors++;
+    end
+
+    // Compare the bias factor at the best phase
+    pulse.channel(best, h);
+    solver.solve_channel(h, result.noise_var);
+    beta = solver.expect_z / solver.expect_xa;
+    if (magnitude(beta - result.beta) > 1.0e-3 * (1.0 + magnitude(result.beta))) begin
+      $display("[model] beta %.5f, file %.5f", beta, result.beta);
+      errors++;
+    end
+
+    // Compare the taps at the equilibrium phase
+    pulse.channel(result.eq_phase, h);
+    solver.solve_channel(h, result.noise_var);
+    largest = 0.0;
+    foreach (solver.ffe[i])
+    if (magnitude(solver.ffe[i]) > largest) largest = magnitude(solver.ffe[i]);
+    foreach (solver.ffe[i]) begin
+      if (magnitude(solver.ffe[i] - result.ffe[i]) > tap_tolerance * largest) begin
+        $display("[model] ffe %0d: %.6f, file %.6f", i, solver.ffe[i], result.ffe[i]);
+        errors++;
+      end
+    end
+    foreach (solver.dfe[k]) begin
+      if (magnitude(solver.dfe[k] - result.dfe[k]) > tap_tolerance * largest) begin
+        $display("[model] dfe %0d: %.6f, file %.6f", k + 1, solver.dfe[k], result.dfe[k]);
+        errors++;
+      end
+    end
+    if (magnitude(to_db(solver.mse) - result.eq_mse_db) > db_tolerance) begin
+      $display("[model] MSE at phase %0d: %.3f dB, file %.3f dB", result.eq_phase, to_db(solver.mse
+               ), result.eq_mse_db);
+      errors++;
+    end
+    $display(
+        "[model] MMSE check %s: best phase %0d at %.2f dB, eq phase %0d at %.2f dB, %0d mismatches",
+        result.path, best, to_db(best_mse), result.eq_phase, to_db(solver.mse), errors);
+    return errors;
+  endfunction
+
+  // Transaction-level receiver fed with the block's own ADC samples
+  class amq_rx_model;
+    localparam int DEPTH_W = 6;
+    localparam int DEPTH = 2 ** DEPTH_W;
+
+    // Settings in full-scale units
+    real ffe[FFE_TAPS];
+    real dfe[DFE_TAPS];
+    real level;
+    int pga_reference;
+    int offset_shift;
+    int mse_shift;
+    real tolerance;
+
+    // Front-end state
+    real offset;
+    real x_history[DEPTH];
+    int pga_history[DEPTH];
+
+    // Decision state
+    int fed_back[DEPTH];
+    bit checking;
+    bit comparing;
+    int check_start;
+
+    // Statistics
+    longint compared;
+    longint near_threshold;
+    longint symbol_mismatches;
+    longint bit_mismatches;
+    longint valid_mismatches;
+    real error_sum;
+    longint error_count;
+    real mse_leaky;
+    bit mse_primed;
+    string first_mismatch;
+
+    function new();
+      offset_shift = 16;
+      mse_shift = 8;
+      level = 0.5;
+      tolerance = 1.0 / 16.0;
+      pga_reference = PGA_ZERO_DB;
+      reset_state();
+    endfunction
+
+    local function logic [DEPTH_W-1:0] slot_of(int cycle);
+      return DEPTH_W'(cycle % DEPTH);
+    endfunction
+
+    function void reset_state();
+      offset = 0.0;
+      foreach (x_history[i]) x_history[i] = 0.0;
+      foreach (pga_history[i]) pga_history[i] = pga_reference;
+      foreach (fed_back[i]) fed_back[i] = 0;
+      checking = 0;
+      comparing = 0;
+      mse_primed = 0;
+      mse_leaky = 0.0;
+      first_mismatch = "";
+      clear_statistics();
+    endfunction
+
+    function void clear_statistics();
+      compared = 0;
+      near_threshold = 0;
+      symbol_mismatches = 0;
+      bit_mismatches = 0;
+      valid_mismatches = 0;
+      error_sum = 0.0;
+      error_count = 0;
+    endfunction
+
+    // Load the programmed codes
+    function void set_codes(ffe_code_t ffe_codes, dfe_code_t dfe_codes, int level_value, int pga);
+      foreach (ffe[i]) ffe[i] = real'(ffe_codes[i]) / (2.0 ** COEF_FRAC);
+      foreach (dfe[k]) dfe[k] = real'(dfe_codes[k]) / (2.0 ** DFE_FRAC);
+      level = real'(level_value) / (2.0 ** LEVEL_FRAC);
+      pga_reference = pga;
+    endfunction
+
+    // Run the estimators on symbols whose samples all arrived after now
+    function void start_checking(int cycle);
+      checking = 1;
+      check_start = cycle + FFE_TAPS;
+    endfunction
+
+    // Condition one ADC sample as the front end does, with ideal gain compensation
+    function void sample (int cycle, logic [ADC_W-1:0] adc, logic [PGA_W-1:0] pga);
+      logic [DEPTH_W-1:0] slot = slot_of(cycle);
+      int applied;
+      real raw;
+      real conditioned;
+
+      pga_history[slot] = int'(pga);
+      applied = pga_history[slot_of(cycle-PGA_LAT)];
+      raw = real'($signed(adc)) / 128.0 / pga_linear(applied - pga_reference + PGA_ZERO_DB);
+      conditioned = raw - offset;
+      offset += (raw - offset) * (2.0 ** -offset_shift);
+      x_history[slot] = quantize(conditioned, SAMPLE_FRAC, SAMPLE_W);
+    endfunction
+
+    function int slice(real y);
+      real half = $floor(level * (2.0 ** EQ_FRAC) / 2.0) / (2.0 ** EQ_FRAC);
+      if (y > half) return 1;
+      if (y < -half) return -1;
+      return 0;
+    endfunction
+
+    // Check the decision port of one cycle, the symbol whose main sample came L cycles earlier
+    function void check(int cycle, logic valid, logic [1:0] symbol, logic dec_bit);
+      int n = cycle - LATENCY;
+      logic [DEPTH_W-1:0] slot;
+      real v;
+      real y;
+      real error;
+      real half;
+      real normalized;
+      int decision;
+      int seen;
+      int previous;
+      bit expected_bit;
+      string text;
+
+      if (n < 0 || !checking) return;
+      slot = slot_of(n);
+      seen = int'($signed(symbol));
+      previous = fed_back[slot_of(n-1)];
+
+      // Equalize, each product rounded half up and the sum saturated to the equalized format
+      v = 0.0;
+      for (int k = 0; k < FFE_TAPS; k++)
+      v += $floor(ffe[k] * x_history[slot_of(n+FFE_CURSOR-k)] * (2.0 ** EQ_FRAC) + 0.5);
+      v = quantize(v / (2.0 ** EQ_FRAC), EQ_FRAC, EQ_W);
+      y = v;
+      for (int k = 1; k <= DFE_TAPS; k++) y -= dfe[k-1] * real'(fed_back[slot_of(n-k)]);
+      decision = slice(y);
+      error = y - level * real'(decision);
+      half = $floor(level * (2.0 ** EQ_FRAC) / 2.0) / (2.0 ** EQ_FRAC);
+
+      // Follow the block's own decisions until its history is complete
+      fed_back[slot] = (seen == -2) ? decision : seen;
+      if (n < check_start) return;
+
+      // Average the normalized error
+      normalized = (error * error) / (level * level);
+      if (!mse_primed) mse_leaky = normalized;
+      else mse_leaky += (normalized - mse_leaky) * (2.0 ** -mse_shift);
+      mse_primed = 1;
+      if (!comparing) return;
+      error_sum += normalized;
+      error_count++;
+
+      // Leave symbols too close to a threshold to the block
+      if (magnitude(magnitude(y) - half) < tolerance * level) begin
+        near_threshold++;
+        return;
+      end
+      fed_back[slot] = decision;
+
+      // Compare symbol, bit and valid
+      compared++;
+      expected_bit = (decision != previous);
+      if (valid !== 1'b1) valid_mismatches++;
+      if (seen != decision || dec_bit !== expected_bit) begin
+        if (seen != decision) symbol_mismatches++;
+        else bit_mismatches++;
+        if (first_mismatch == "") begin
+          $sformat(text,
+                   "cycle %0d symbol %0d: model y %.4f decision %0d bit %0b, seen %0d bit %0b",
+                   cycle, n, y, decision, expected_bit, seen, dec_bit);
+          first_mismatch = text;
+          $display("[model] first mismatch: %s", text);
+        end
+      end
+    endfunction
+
+    function real window_mse();
+      return error_count > 0 ? error_sum / real'(error_count) : 0.0;
+    endfunction
+
+    function void restart_window();
+      error_sum   = 0.0;
+      error_count = 0;
+    endfunction
+
+    function longint mismatches();
+      return symbol_mismatches + bit_mismatches + valid_mismatches;
+    endfunction
+  endclass
+
+endpackage

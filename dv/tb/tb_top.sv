@@ -1,0 +1,113 @@
+// Amlune-EQ top-level testbench
+
+module tb_top;
+
+  import amq_pkg::*;
+  import amq_plant_pkg::*;
+  import amq_env_pkg::*;
+
+  localparam longint DEFAULT_CYCLE_LIMIT = 5_000_000;
+
+  logic clk;
+
+  amq_dut_if dut_if (.clk(clk));
+  amq_apb_if apb_if (.clk(clk));
+
+  amq_plant plant;
+  amq_env env;
+  string test_name;
+  longint cycle_limit;
+  longint unsigned seed;
+
+  // Design under test
+  amq_eq u_dut (
+      .clk       (clk),
+      .rst_n     (dut_if.rst_n),
+      .adc_data  (dut_if.adc_data),
+      .pga_gain  (dut_if.pga_gain),
+      .pi_code   (dut_if.pi_code),
+      .dec_valid (dut_if.dec_valid),
+      .dec_symbol(dut_if.dec_symbol),
+      .dec_bit   (dut_if.dec_bit),
+      .lock      (dut_if.lock),
+      .mse       (dut_if.mse),
+      .tone0_freq(dut_if.tone0_freq),
+      .tone0_lock(dut_if.tone0_lock),
+      .tone1_freq(dut_if.tone1_freq),
+      .tone1_lock(dut_if.tone1_lock),
+      .irq       (dut_if.irq),
+      .paddr     (apb_if.paddr),
+      .psel      (apb_if.psel),
+      .penable   (apb_if.penable),
+      .pwrite    (apb_if.pwrite),
+      .pwdata    (apb_if.pwdata),
+      .pstrb     (apb_if.pstrb),
+      .pprot     (apb_if.pprot),
+      .prdata    (apb_if.prdata),
+      .pready    (apb_if.pready),
+      .pslverr   (apb_if.pslverr)
+  );
+
+  // Clock, 8 ns
+  //
+  // The cycle counters move before the edge, so every process woken by the edge reads the
+  // new cycle number.
+  initial begin
+    clk = 1'b0;
+    dut_if.cycle = -1;
+    apb_if.cycle = -1;
+    forever begin
+      #4ns;
+      dut_if.cycle = dut_if.cycle + 1;
+      apb_if.cycle = dut_if.cycle;
+      clk = 1'b1;
+      #4ns;
+      clk = 1'b0;
+    end
+  end
+
+  // Plant, one sample per cycle
+  //
+  // The ports read here are the values of the cycle that just ended, and the new sample
+  // shows on adc_data in the cycle that this edge starts.
+  always @(posedge clk) begin
+    int pga_code;
+    int pi_code;
+    pga_code = $isunknown(dut_if.pga_gain) ? -1 : int'(dut_if.pga_gain);
+    pi_code  = $isunknown(dut_if.pi_code) ? -1 : int'(dut_if.pi_code);
+    dut_if.adc_data <= ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (dut_if.cycle >= cycle_limit) begin
+      report_error($sformatf("watchdog: cycle limit of %0d reached", cycle_limit));
+      conclude();
+    end
+  end
+
+  // Run the selected test
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+    if (!$value$plusargs("MAX_CYCLES=%d", cycle_limit)) cycle_limit = DEFAULT_CYCLE_LIMIT;
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    plant = new(seed);
+    env   = new(dut_if, apb_if, plant, test_name);
+    $display("tb_top: test %s, plant seed %0d, cycle limit %0d", test_name, seed, cycle_limit);
+    if (test_name == "") report_error("no test given, use +TEST=<name>");
+    else amq_tests_pkg::run_test(test_name, env);
+    conclude();
+  end
+
+  // Print the result line and end
+  function automatic void conclude();
+    if (error_count == 0) begin
+      $display("TEST %s PASSED", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s FAILED (%0d errors)", test_name, error_count);
+      $fatal(1, "simulation failed");
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,437 @@
+// Amlune-EQ test library
+
+// Waive the file name check: the classes live in the package that names this file
+// verilator lint_off DECLFILENAME
+
+// Waive the unused check in this file: tests read whole register words for a field or two,
+// and keep the data of reads that the register model has already checked
+// verilator lint_off UNUSEDSIGNAL
+
+package amq_test_lib_pkg;
+
+  import amq_pkg::*;
+  import amq_plant_pkg::*;
+  import amq_env_pkg::*;
+  import amq_model_pkg::*;
+  import amq_reg_model_pkg::*;
+  import amq_scoreboard_pkg::*;
+
+  // Line settings
+  localparam real SIGMA_STANDARD = 0.0155;
+  localparam real SIGMA_QUIET = 0.001;
+  localparam real TRANSFORMER_NOMINAL_HZ = 100.0e3;
+  localparam real LEVEL_MANUAL = 0.5;
+
+  // Run lengths in symbols
+  localparam int RESET_CYCLES = 80;
+  localparam int STATE_POLL = 128;
+  localparam int STATE_TIMEOUT = 60_000;
+  localparam int SETTLE_SYMBOLS = 20_000;
+  localparam int CHECK_SYMBOLS = 100_000;
+  localparam int MSE_FLOOR_SYMBOLS = 20_000;
+  localparam int REPORT_SYMBOLS = 20_000;
+  localparam int MSE_WINDOW = 16 * 256;
+
+  // Allowed MSE difference between the port and the model, and the port range it holds in
+  localparam real MSE_TOLERANCE_DB = 0.5;
+  localparam int MSE_TOLERANCE_LIMIT = 'h8000;
+
+  // Unwrapped PI movement allowed against the far-end offset over a check
+  localparam int PI_DRIFT_CODES = 32;
+
+  localparam logic [31:0] CTRL_MANUAL = 32'h0000_0002;
+  localparam logic [31:0] CTRL_FREEZE = 32'h0000_0004;
+  localparam logic [31:0] CTRL_BLW_EN = 32'h0000_0040;
+  localparam logic [31:0] CTRL_RESET_VALUE = 32'h0000_01F9;
+
+  // Per-cycle hookup of the model, the scoreboard and the port statistics
+  class amq_monitor;
+    amq_env env;
+    amq_rx_model model;
+    amq_scoreboard board;
+    bit feeding;
+
+    // Phase interpolator statistics
+    bit pi_tracking;
+    int pi_last;
+    longint pi_net;
+    longint pi_symbols;
+    real phase_low;
+    real phase_high;
+
+    // MSE port against the model's estimate of the same time constant, one window at a time
+    bit mse_on;
+    real port_sum;
+    real estimate_sum;
+    int port_count;
+    int mse_windows;
+    int mse_failures;
+    real worst_mse_db;
+
+    function new(amq_env test_env);
+      env = test_env;
+      model = new();
+      board = new(env.plant);
+      feeding = 0;
+      pi_tracking = 0;
+      mse_on = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge env.dut.clk);
+        step(env.cycle() - 1);
+      end
+    endtask
+
+    // Take the ports of one finished cycle
+    function void step(longint cycle);
+      int  code;
+      int  change;
+      real phase;
+
+      if (feeding && env.dut.rst_n === 1'b1) begin
+        model.sample(int'(cycle), env.dut.adc_data, env.dut.pga_gain);
+        model.check(int'(cycle), env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
+      end
+      board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
+
+      // Unwrap the PI code and track the sampling phase
+      if (pi_tracking && !$isunknown(env.dut.pi_code)) begin
+        code   = int'(env.dut.pi_code);
+        change = ((code - pi_last + 192) % 128) - 64;
+        pi_net += longint'(change);
+        pi_last = code;
+        pi_symbols++;
+        phase = env.plant.truth_phase(cycle);
+        if (phase < phase_low) phase_low = phase;
+        if (phase > phase_high) phase_high = phase;
+      end
+
+      // Average the MSE port over the model's window
+      if (mse_on) begin
+        port_sum += real'(env.dut.mse) / (2.0 ** MSE_FRAC);
+        estimate_sum += model.mse_leaky;
+        port_count++;
+        if (port_count == MSE_WINDOW) close_mse_window();
+      end
+    endfunction
+
+    function void start_pi();
+      pi_tracking = 1;
+      pi_last = int'(env.dut.pi_code);
+      pi_net = 0;
+      pi_symbols = 0;
+      phase_low = 1.0e9;
+      phase_high = -1.0e9;
+    endfunction
+
+    function void start_mse();
+      mse_on = 1;
+      port_sum = 0.0;
+      estimate_sum = 0.0;
+      port_count = 0;
+      mse_windows = 0;
+      mse_failures = 0;
+      worst_mse_db = 0.0;
+      model.restart_window();
+    endfunction
+
+    // Compare the window means, so that both estimates carry the same lag
+    local function void close_mse_window();
+      real port_db = to_db(port_sum / real'(port_count));
+      real model_db = to_db(estimate_sum / real'(port_count));
+      real slicer_db = to_db(model.window_mse());
+      real difference = port_db - model_db;
+      bit  in_range = port_sum / real'(port_count) * (2.0 ** MSE_FRAC) < real'(MSE_TOLERANCE_LIMIT);
+
+      mse_windows++;
+      if (magnitude(difference) > magnitude(worst_mse_db)) worst_mse_db = difference;
+      if (in_range && magnitude(difference) > MSE_TOLERANCE_DB) begin
+        mse_failures++;
+        if (mse_failures == 1)
+          env.error($sformatf(
+                    "MSE port %.2f dB, model %.2f dB (slicer %.2f dB) over %0d symbols",
+                    port_db,
+                    model_db,
+                    slicer_db,
+                    MSE_WINDOW
+                    ));
+      end
+      port_sum = 0.0;
+      estimate_sum = 0.0;
+      port_count = 0;
+      model.restart_window();
+    endfunction
+
+    function void stop_all();
+      feeding = 0;
+      pi_tracking = 0;
+      mse_on = 0;
+      board.stop();
+    endfunction
+  endclass
+
+  // Test names and their runs
+  // Line noise of a cable: standard on long cables, quiet on short ones
+  function automatic real line_sigma(string length);
+    return (length == "100m") ? SIGMA_STANDARD : SIGMA_QUIET;
+  endfunction
+
+  function automatic string noise_tag(string length);
+    return (length == "100m") ? "std" : "quiet";
+  endfunction
+
+  // Connect the cable and set the far end
+  function automatic bit setup_line(amq_env env, string length, real ppm,
+                                    real nominal_corner = TRANSFORMER_NOMINAL_HZ);
+    int  corner_hz;
+    real corner = nominal_corner;
+    real sigma;
+    if ($value$plusargs("CORNER_HZ=%d", corner_hz)) corner = real'(corner_hz);
+    if (!env.plant.channel.load(env.cable_file({"cable_", length}))) return 0;
+    env.plant.set_transformer(corner);
+    env.plant.tx.set_ppm(ppm);
+    sigma = line_sigma(length);
+    env.plant.awgn.sigma = sigma;
+    env.note($sformatf(
+             "line: %s cable, sigma %.4f V, transformer %.0f kHz, %.0f ppm",
+             length,
+             sigma,
+             corner / 1.0e3,
+             ppm
+             ));
+    return 1;
+  endfunction
+
+  // APB access that must complete without error
+  task automatic read_ok(amq_env env, logic [APB_ADDR_W-1:0] address, output logic [31:0] data);
+    logic err;
+    env.apb.read(address, data, err);
+    if (err !== 1'b0) env.error($sformatf("read of 0x%03h failed", address));
+  endtask
+
+  task automatic write_ok(amq_env env, logic [APB_ADDR_W-1:0] address, logic [31:0] data);
+    logic err;
+    env.apb.write(address, data, 4'hF, err);
+    if (err !== 1'b0) env.error($sformatf("write of 0x%08h to 0x%03h failed", data, address));
+  endtask
+
+  function automatic logic [31:0] tap_word(int index, int value);
+    logic [31:0] word = '0;
+    word[20:16] = 5'(index);
+    word[TAP_DATA_W-1:0] = TAP_DATA_W'(value);
+    return word;
+  endfunction
+
+  // Poll STATUS until the sequencer shows a state
+  task automatic wait_state(amq_env env, state_e state, int timeout, output bit reached);
+    logic [31:0] status;
+    longint start = env.cycle();
+    reached = 0;
+    while (env.cycle() - start < longint'(timeout)) begin
+      read_ok(env, REG_STATUS, status);
+      if (status[2:0] == state) begin
+        reached = 1;
+        env.note($sformatf(
+                 "state %s after %0d cycles, STATUS 0x%04h",
+                 state.name(),
+                 env.cycle() - start,
+                 status[15:0]
+                 ));
+        return;
+      end
+      env.wait_cycles(STATE_POLL);
+    end
+    env.error($sformatf("state %s not reached within %0d cycles", state.name(), timeout));
+  endtask
+
+  // Reach MANUAL, program the MMSE solution at the gain in use and start the model
+  task automatic enter_manual(amq_env env, amq_monitor monitor, amq_mmse_file solution,
+                              output bit ready);
+    logic [31:0] gain_phase;
+    ffe_code_t ffe_codes;
+    dfe_code_t dfe_codes;
+    int level_value;
+    int pga;
+
+    // Turn the BLW estimator off, because the model has none
+    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~CTRL_BLW_EN);
+    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    if (!ready) return;
+
+    // Scale the taps to the gain that the AGC settled at
+    read_ok(env, REG_GAIN_PHASE, gain_phase);
+    pga = int'(gain_phase[PGA_W-1:0]);
+    env.note($sformatf("pga_gain %0d, pi_code %0d", pga, gain_phase[14:8]));
+    foreach (ffe_codes[k]) ffe_codes[k] = ffe_code(solution.ffe[k], LEVEL_MANUAL, pga);
+    foreach (dfe_codes[k]) dfe_codes[k] = dfe_code(solution.dfe[k], LEVEL_MANUAL);
+    level_value = level_code(LEVEL_MANUAL);
+
+    // Write taps, level and beta
+    for (int k = 0; k < FFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(k, ffe_codes[k]));
+    for (int k = 0; k < DFE_TAPS; k++)
+      write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, dfe_codes[k]));
+    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, level_value));
+    write_ok(env, REG_TAP_WRITE, tap_word(TAP_BETA, solution.beta_q));
+    env.note($sformatf(
+             "taps written: cursor %0d, dfe1 %0d, level %0d, beta %0d",
+             ffe_codes[3],
+             dfe_codes[0],
+             level_value,
+             solution.beta_q
+             ));
+
+    monitor.model.set_codes(ffe_codes, dfe_codes, level_value, pga);
+    monitor.model.start_checking(int'(env.cycle()));
+  endtask
+
+  // Run and check decisions, model and MSE over a number of symbols
+  task automatic check_traffic(amq_env env, amq_monitor monitor, int symbols, real ppm,
+                               bit check_drift);
+    amq_scoreboard board = monitor.board;
+    amq_rx_model model = monitor.model;
+    real expected_net;
+    real rate;
+    real port_db;
+    real model_db;
+    int step;
+
+    board.clear();
+    board.start();
+    model.clear_statistics();
+    model.comparing = 1;
+    monitor.start_pi();
+    monitor.start_mse();
+
+    // Run in steps and report progress
+    for (int done = 0; done < symbols; done += step) begin
+      step = (symbols - done < REPORT_SYMBOLS) ? symbols - done : REPORT_SYMBOLS;
+      env.wait_cycles(step);
+      port_db  = to_db(real'(env.dut.mse) / (2.0 ** MSE_FRAC));
+      model_db = to_db(model.mse_leaky);
+      env.note($sformatf(
+               "%0d symbols: %0d errors, %0d mismatches, MSE %.2f dB, port %.2f dB",
+               board.checked,
+               board.errors(),
+               model.mismatches(),
+               model_db,
+               port_db
+               ));
+    end
+    board.stop();
+    model.comparing = 0;
+    monitor.pi_tracking = 0;
+    monitor.mse_on = 0;
+
+    // Decisions against truth and latency
+    board.report("truth");
+    if (board.checked < longint'(symbols) - 64)
+      env.error($sformatf("only %0d of %0d decisions were valid", board.checked, symbols));
+    if (board.errors() != 0)
+      env.error($sformatf("%0d decision errors, first at %s", board.errors(), board.first_error));
+    if (!board.latency_exact()) env.error("decisions also match at latency L-1 or L+1");
+
+    // Decisions and MSE against the model
+    env.note($sformatf(
+             "model: %0d compared, %0d near a threshold, %0d mismatches",
+             model.compared,
+             model.near_threshold,
+             model.mismatches()
+             ));
+    if (model.mismatches() != 0)
+      env.error($sformatf(
+                "%0d symbol, %0d bit and %0d valid mismatches, first %s",
+                model.symbol_mismatches,
+                model.bit_mismatches,
+                model.valid_mismatches,
+                model.first_mismatch
+                ));
+    env.note($sformatf(
+             "MSE: %0d windows, %0d outside %.1f dB, worst %.2f dB",
+             monitor.mse_windows,
+             monitor.mse_failures,
+             MSE_TOLERANCE_DB,
+             monitor.worst_mse_db
+             ));
+
+    // Phase tracking against the far-end offset
+    expected_net = -ppm * 1.0e-6 * real'(PI_CODES) * real'(monitor.pi_symbols);
+    rate = real'(monitor.pi_net) / real'(monitor.pi_symbols);
+    env.note($sformatf(
+             "pi_code drift %.5f codes per symbol (%.1f ppm) for %.1f ppm",
+             rate,
+             -rate / real'(PI_CODES) * 1.0e6,
+             ppm
+             ));
+    env.note($sformatf("sampling phase %.1f to %.1f", monitor.phase_low, monitor.phase_high));
+    if (check_drift && magnitude(real'(monitor.pi_net) - expected_net) > real'(PI_DRIFT_CODES))
+      env.error($sformatf("pi_code moved %0d codes, %.0f expected", monitor.pi_net, expected_net));
+  endtask
+
+  // Load and cross-check the MMSE solution of a cable
+  function automatic amq_mmse_file load_solution(amq_env env, string length);
+    amq_mmse_file solution = new();
+    amq_pulse pulse = new();
+
+    if (!solution.load(env.case_file($sformatf("mmse_%s_%s", length, noise_tag(length))))) begin
+      env.error("no MMSE solution for the cable");
+      return null;
+    end
+    if (!pulse.load(env.cable_file({"cable_", length}))) begin
+      env.error("cable file unreadable");
+      return null;
+    end
+    if (mmse_cross_check(pulse, solution, 1.0e-3, 0.02) != 0)
+      env.error("MMSE solver disagrees with the solution file");
+    return solution;
+  endfunction
+
+  // Fixed taps from the MMSE solution on one cable and offset
+  task automatic model_read(amq_env env, amq_reg_model regs, logic [APB_ADDR_W-1:0] address,
+                            bit exact, output logic [31:0] data);
+    apb_expect_t expected = regs.predict_read(address, exact);
+    logic err;
+    env.apb.read(address, data, err);
+    if (err !== expected.error || ((data ^ expected.data) & expected.compare_mask) != 0)
+      env.error($sformatf(
+                "read 0x%03h: data 0x%08h error %0b, model 0x%08h (mask 0x%08h) error %0b",
+                address,
+                data,
+                err,
+                expected.data,
+                expected.compare_mask,
+                expected.error
+                ));
+  endtask
+
+  task automatic model_write(amq_env env, amq_reg_model regs, logic [APB_ADDR_W-1:0] address,
+                             logic [31:0] data, logic [3:0] strobe, bit tap_write_ok = 1);
+    bit   expected = regs.predict_write(address, data, strobe, tap_write_ok);
+    logic err;
+    env.apb.write(address, data, strobe, err);
+    if (err !== expected)
+      env.error($sformatf(
+                "write 0x%08h strobe %04b to 0x%03h: error %0b, model %0b",
+                data,
+                strobe,
+                address,
+                err,
+                expected
+                ));
+  endtask
+
+  // Every register's reset value, access type and RW round trips
+  task automatic check_w1c(amq_env env, amq_reg_model regs, logic [APB_ADDR_W-1:0] address,
+                           logic [31:0] data, logic [3:0] strobe);
+    logic [31:0] value;
+    read_ok(env, address, value);
+    regs.observe(address, value);
+    model_write(env, regs, address, data, strobe);
+    model_read(env, regs, address, 1, value);
+    env.note($sformatf(
+             "W1C 0x%03h: wrote 0x%08h strobe %04b, reads 0x%03h", address, data, strobe, value));
+  endtask
+
+  // Register header against the register model
+endpackage

@@ -1,0 +1,973 @@
+// Amlune-EQ startup tests
+
+// Waive the file name check: the probe module and its bind share the file with the package
+// verilator lint_off DECLFILENAME
+
+// Waive the unused check in this file: tests read whole register words for a field or two
+// verilator lint_off UNUSEDSIGNAL
+
+package amq_tests_startup_pkg;
+
+  import amq_pkg::*;
+  import amq_plant_pkg::*;
+  import amq_env_pkg::*;
+  import amq_model_pkg::*;
+  import amq_scoreboard_pkg::*;
+  import amq_test_lib_pkg::*;
+  import amq_preset_pkg::PRESET_BETA;
+
+  // Line noise of the committed MMSE bounds
+  localparam real SIGMA_BOUND = 0.0155;
+
+  // Targets
+  localparam int LOCK_TARGET = 250_000;
+  localparam real ACCURACY_MARGIN_DB = 1.0;
+  localparam int SER_SYMBOLS = 2_000_000;
+  localparam longint SER_ERRORS_ALLOWED = 19;
+
+  // Run lengths in symbols
+  localparam int QUIET_SYMBOLS = 1_024;
+  localparam int AFTER_LOCK_SYMBOLS = 10_000;
+  localparam int CONVERGE_SYMBOLS = 120_000;
+  localparam int ACCURACY_SYMBOLS = 100_000;
+  localparam int RELOCK_SYMBOLS = 8_192;
+  localparam int PHASE_SETTLE_SYMBOLS = 40_000;
+  localparam int PROGRESS_SYMBOLS = 10_000;
+  localparam int STATUS_POLL = 1_024;
+
+  // Signal detect decides at the end of each 2^AGC_WINDOW window, and the window that holds
+  // the signal start may be the second one. The margin covers the status register path.
+  localparam int AGC_WINDOW_SYMBOLS = 2 ** CFG_RESET.agc_window;
+  localparam longint DETECT_LIMIT = 2 * AGC_WINDOW_SYMBOLS + 8;
+
+  // A measurement that beats the bound by more than this points at the measurement
+  localparam real BOUND_SLACK_DB = 0.5;
+
+  // Alignment of the decision broadcast against truth must beat L-1 and L+1 by this much
+  localparam real ALIGNMENT_MARGIN_DB = 6.0;
+
+  // Allowed distance of the settled sampling phase from the detector zero, in PI codes
+  localparam int PHASE_TOLERANCE = 4;
+
+  // Allowed distance of the retrain from the end of the alarm dwell, in cycles
+  localparam longint ALARM_SLACK = 4;
+
+  localparam int STATUS_SIGNAL_DETECT = 5;
+  localparam logic [31:0] IRQ_LINK_EVENTS =
+      (32'd1 << IRQ_LOCK_GAINED) | (32'd1 << IRQ_LOCK_LOST) | (32'd1 << IRQ_SIGNAL_LOST) |
+      (32'd1 << IRQ_RETRAIN);
+
+  // Far-end line of one run
+  typedef struct {
+    string length;
+    real   ppm;
+    real   amplitude;
+    real   corner_hz;
+  } line_t;
+
+  // Figures of one run, one row of the results table
+  typedef struct {
+    longint signal_cycle;
+    longint detect_cycle;
+    longint lock_symbols;
+    real lock_mse_db;
+    real accuracy_db;
+    real bound_db;
+    longint symbol_errors;
+    longint decisions;
+    int cable_class;
+    int beta_code;
+    real settled_phase;
+    int zero_phase;
+  } result_t;
+
+  // Slicer error statistics against truth, at the broadcast latency and one cycle either side
+  class slicer_stats;
+    longint count;
+    real error_sum[3];
+    real product_sum;
+    real symbol_sum;
+    real input_sum;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      count = 0;
+      foreach (error_sum[k]) error_sum[k] = 0.0;
+      product_sum = 0.0;
+      symbol_sum  = 0.0;
+      input_sum   = 0.0;
+    endfunction
+
+    function void add(real slicer_in, real level, int symbols[3]);
+      foreach (symbols[k]) begin
+        real error = slicer_in - level * real'(symbols[k]);
+        error_sum[k] += error * error / (level * level);
+      end
+      product_sum += slicer_in * real'(symbols[1]);
+      symbol_sum += real'(symbols[1] * symbols[1]);
+      input_sum += slicer_in * slicer_in;
+      count++;
+    endfunction
+
+    // Normalized MSE with the design's level, k = 0, 1, 2 for latency -1, 0, +1
+    function real mse_db(int k = 1);
+      return count > 0 ? to_db(error_sum[k] / real'(count)) : 0.0;
+    endfunction
+
+    // Normalized MSE with the level that fits the window best
+    function real fitted_db();
+      real gain;
+      if (count == 0 || symbol_sum == 0.0) return 0.0;
+      gain = product_sum / symbol_sum;
+      return to_db((input_sum - gain * product_sum) / real'(count) / (gain * gain));
+    endfunction
+  endclass
+
+  // Per-cycle watch of lock, the MSE alarm, decisions and the slicer broadcast
+  class startup_probe;
+    amq_env env;
+    amq_scoreboard board;
+    slicer_stats slicer;
+    bit measuring;
+    real phase_reference;
+    real phase_sum;
+    longint phase_count;
+
+    // Lock edges
+    bit lock_seen;
+    longint lock_rise;
+    int lock_mse;
+    longint lock_fall;
+    int lock_rises;
+    int lock_falls;
+    longint valid_fall;
+
+    // Consecutive cycles with the MSE port above a threshold
+    int alarm_threshold;
+    longint alarm_from;
+    longint alarm_run;
+    longint alarm_run_at_fall;
+
+    function new(amq_env test_env);
+      env = test_env;
+      board = new(env.plant);
+      slicer = new();
+      measuring = 0;
+      lock_seen = 0;
+      lock_rise = -1;
+      lock_mse = -1;
+      lock_fall = -1;
+      lock_rises = 0;
+      lock_falls = 0;
+      valid_fall = -1;
+      alarm_threshold = -1;
+      alarm_run = 0;
+      alarm_run_at_fall = -1;
+    endfunction
+
+    task watch();
+      forever begin
+        @(posedge env.dut.clk);
+        step(env.cycle() - 1);
+      end
+    endtask
+
+    // Take the ports and the broadcast of one finished cycle
+    function void step(longint cycle);
+      bit lock_now = (env.dut.lock === 1'b1);
+
+      board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
+
+      // Record lock edges, with the alarm run of the cycles before
+      if (lock_now && !lock_seen) begin
+        lock_rise = cycle;
+        lock_rises++;
+        lock_mse = int'(env.dut.mse);
+      end
+      if (!lock_now && lock_seen) begin
+        lock_fall = cycle;
+        lock_falls++;
+        alarm_run_at_fall = alarm_run;
+        valid_fall = -1;
+      end
+      lock_seen = lock_now;
+      if (lock_fall >= 0 && valid_fall < 0 && env.dut.dec_valid === 1'b0) valid_fall = cycle;
+
+      // Count the alarm run on the port value
+      if (alarm_threshold >= 0 && cycle >= alarm_from) begin
+        if (int'(env.dut.mse) > alarm_threshold) alarm_run++;
+        else alarm_run = 0;
+      end
+
+      if (measuring) measure_phase(cycle);
+    endfunction
+
+    // Sampling phase of the presented sample, unwrapped around the first one
+    local function void measure_phase(longint cycle);
+      real phase = env.plant.truth_phase(cycle);
+      real offset;
+      if (phase_count == 0) phase_reference = phase;
+      offset = phase - phase_reference;
+      if (offset >= 64.0) offset -= 128.0;
+      else if (offset < -64.0) offset += 128.0;
+      phase_sum += phase_reference + offset;
+      phase_count++;
+    endfunction
+
+    // MSE port in dB and the sampling phase of the latest sample
+    function real port_db();
+      return to_db(real'(env.dut.mse) / (2.0 ** MSE_FRAC));
+    endfunction
+
+    function real phase_now();
+      return env.plant.truth_phase(env.cycle() - 1);
+    endfunction
+
+    function real mean_phase();
+      return phase_count > 0 ? phase_sum / real'(phase_count) : 0.0;
+    endfunction
+
+    // Slicer input of the broadcast against the truth symbol BCAST_LAT cycles earlier
+    function void take_broadcast(logic valid, eq_t slicer_in, level_t level);
+      longint cycle = env.cycle() - 1;
+      int symbols[3];
+      if (!measuring || valid !== 1'b1) return;
+      if ($isunknown(slicer_in) || $isunknown(level) || level == '0) return;
+      for (int k = 0; k < 3; k++) begin
+        symbols[k] = env.plant.truth_symbol(cycle - longint'(BCAST_LAT) + longint'(k) - 1);
+      end
+      slicer.add(real'(slicer_in) / (2.0 ** EQ_FRAC), real'(level) / (2.0 ** LEVEL_FRAC), symbols);
+    endfunction
+
+    function void start_measure();
+      slicer.clear();
+      phase_sum   = 0.0;
+      phase_count = 0;
+      measuring   = 1;
+    endfunction
+
+    function void stop_measure();
+      measuring = 0;
+    endfunction
+
+    function void start_decisions();
+      board.clear();
+      board.start();
+    endfunction
+
+    function void watch_alarm(int threshold, longint from_cycle);
+      alarm_threshold = threshold;
+      alarm_from = from_cycle;
+      alarm_run = 0;
+      alarm_run_at_fall = -1;
+    endfunction
+  endclass
+
+  startup_probe broadcast_probe;
+
+  // The tests are class methods, so that the simulator compiles each one once instead of
+  // copying it into every caller
+  class amq_startup_tests;
+
+    // Called by the bound probe at every rising edge
+    static function void broadcast_take(logic valid, eq_t slicer_in, level_t level);
+      if (broadcast_probe != null) broadcast_probe.take_broadcast(valid, slicer_in, level);
+    endfunction
+
+    // Standard line: nominal transformer, standard noise, nominal amplitude
+    static function line_t standard_line(string length, real ppm, real amplitude = 1.0,
+                                         real corner_hz = TRANSFORMER_NOMINAL_HZ);
+      line_t line;
+      line.length = length;
+      line.ppm = ppm;
+      line.amplitude = amplitude;
+      line.corner_hz = corner_hz;
+      return line;
+    endfunction
+
+    static function real mse_port_db(int value);
+      return to_db(real'(value) / (2.0 ** MSE_FRAC));
+    endfunction
+
+    static function int live_taps(logic [31:0] tap_mask);
+      return $countones(tap_mask[EQ_TAPS-1:0]);
+    endfunction
+
+
+    // Connect the cable, then set the noise and amplitude of the run
+    //
+    // +AMPLITUDE and +PPM replace the run's values, to reproduce a case on another corner.
+    static function bit prepare_line(amq_env env, ref line_t line);
+      void'($value$plusargs("AMPLITUDE=%f", line.amplitude));
+      void'($value$plusargs("PPM=%f", line.ppm));
+      if (!setup_line(env, line.length, line.ppm, line.corner_hz)) return 0;
+      env.plant.awgn.sigma   = SIGMA_BOUND;
+      env.plant.tx.amplitude = line.amplitude;
+      env.note($sformatf(
+               "run line: sigma %.4f V, transmit amplitude %.2f", SIGMA_BOUND, line.amplitude));
+      return 1;
+    endfunction
+
+    // Bound of the cable at the standard noise, from the committed SciPy result
+    static function amq_mmse_file load_bound(amq_env env, string length);
+      amq_mmse_file bound = new();
+      amq_pulse pulse = new();
+      if (!bound.load(env.case_file({"mmse_", length, "_std"}))) begin
+        env.error($sformatf("no MMSE bound for cable %s", length));
+        return null;
+      end
+      if (bound.sigma != SIGMA_BOUND)
+        env.error($sformatf("bound at sigma %.4f, run at %.4f", bound.sigma, SIGMA_BOUND));
+      if (!pulse.load(env.cable_file({"cable_", length}))) return null;
+      if (mmse_cross_check(pulse, bound, 1.0e-3, 0.02) != 0)
+        env.error("MMSE solver disagrees with the committed bound");
+      return bound;
+    endfunction
+
+    // Bound at the best phase with the ADC quantization of another gain code
+    static function real bound_at_gain(amq_env env, string length, amq_mmse_file bound, int pga);
+      amq_mmse_solver solver = new();
+      amq_pulse pulse = new();
+      real h[];
+      real noise_var;
+      real best = 1.0e30;
+      real best_db;
+      if (pga == bound.pga) return bound.best_mse_db;
+      if (!pulse.load(env.cable_file({"cable_", length}))) return bound.best_mse_db;
+      noise_var = SIGMA_BOUND * SIGMA_BOUND + (1.0 / 128.0 / pga_linear(pga)) ** 2 / 12.0;
+      for (int tau = 0; tau < 128; tau++) begin
+        pulse.channel(tau, h);
+        solver.solve_channel(h, noise_var);
+        if (solver.mse < best) best = solver.mse;
+      end
+      best_db = to_db(best);
+      env.note($sformatf(
+               "bound recomputed at pga %0d: %.2f dB (file %.2f dB at pga %0d)",
+               pga,
+               best_db,
+               bound.best_mse_db,
+               bound.pga
+               ));
+      return best_db;
+    endfunction
+
+    // Stable zero of the detector S-curve for a bias factor, nearest a phase
+    static function int detector_zero(amq_env env, string length, int beta_code, int near);
+      amq_pulse pulse = new();
+      amq_mmse_solver solver = new();
+      real h[];
+      real curve[128];
+      real beta = real'(beta_code) / (2.0 ** BETA_FRAC);
+      int zero = -1;
+      int candidate;
+
+      if (!pulse.load(env.cable_file({"cable_", length}))) return -1;
+      for (int tau = 0; tau < 128; tau++) begin
+        pulse.channel(tau, h);
+        solver.solve_channel(h, SIGMA_BOUND * SIGMA_BOUND);
+        curve[tau] = solver.expect_z - beta * solver.expect_xa;
+      end
+
+      // Take the falling crossing nearest the given phase
+      for (int tau = 0; tau < 127; tau++) begin
+        if (curve[tau] <= 0.0 || curve[tau+1] > 0.0) continue;
+        candidate = (magnitude(curve[tau+1]) < magnitude(curve[tau])) ? tau + 1 : tau;
+        if (zero < 0 || (candidate - near) ** 2 < (zero - near) ** 2) zero = candidate;
+      end
+      return zero;
+    endfunction
+
+    // Reset with the line silent, start the signal and wait for signal detect
+    static task start_signal(amq_env env, startup_probe probe, output result_t result,
+                             output bit detected);
+      logic [31:0] status;
+
+      detected = 0;
+      result   = '{default: 0};
+      env.plant.channel.disconnect();
+      broadcast_probe = probe;
+      fork
+        probe.watch();
+      join_none
+      env.reset(RESET_CYCLES);
+
+      // Check the silent line holds IDLE
+      env.wait_cycles(QUIET_SYMBOLS);
+      read_ok(env, REG_STATUS, status);
+      if (status[2:0] != ST_IDLE || status[STATUS_SIGNAL_DETECT])
+        env.error($sformatf("STATUS 0x%04h on a silent line", status[15:0]));
+      write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);
+
+      // Connect and poll signal detect back to back
+      env.plant.channel.connect();
+      result.signal_cycle = env.cycle();
+      env.note("signal on the line");
+      do begin
+        read_ok(env, REG_STATUS, status);
+      end while (!status[STATUS_SIGNAL_DETECT] &&
+                 env.cycle() - result.signal_cycle < 4 * DETECT_LIMIT);
+      result.detect_cycle = env.apb.setup_cycle + 1;
+      if (!status[STATUS_SIGNAL_DETECT]) begin
+        env.error("no signal detect");
+        return;
+      end
+      detected = 1;
+      env.note($sformatf(
+               "signal detect %0d symbols after the signal start, STATUS 0x%04h",
+               result.detect_cycle - result.signal_cycle,
+               status[15:0]
+               ));
+      if (result.detect_cycle - result.signal_cycle > DETECT_LIMIT)
+        env.error($sformatf("signal detect later than %0d symbols", DETECT_LIMIT));
+    endtask
+
+    // Wait for lock, printing each state seen on the way
+    static task wait_lock(amq_env env, startup_probe probe, longint from_cycle, int limit,
+                          output bit locked);
+      logic [31:0] status;
+      logic [31:0] gain_phase;
+      int state = -1;
+      int cable_class = -1;
+      longint next_report = from_cycle + longint'(PROGRESS_SYMBOLS);
+
+      locked = 0;
+      while (probe.lock_rise < from_cycle && env.cycle() - from_cycle < longint'(limit)) begin
+        read_ok(env, REG_STATUS, status);
+        if (int'(status[2:0]) != state || int'(status[9:8]) != cable_class) begin
+          state = int'(status[2:0]);
+          cable_class = int'(status[9:8]);
+          read_ok(env, REG_GAIN_PHASE, gain_phase);
+          env.note($sformatf(
+                   "state %0d at %0d symbols, class %0d, pga %0d, pi %0d, phase %.0f, MSE %.2f dB",
+                   state,
+                   env.cycle() - from_cycle,
+                   status[9:8],
+                   gain_phase[PGA_W-1:0],
+                   gain_phase[14:8],
+                   probe.phase_now(),
+                   probe.port_db()
+                   ));
+        end
+        if (env.cycle() >= next_report) begin
+          env.note($sformatf(
+                   "%0d symbols, state %0d, phase %.0f, MSE %.2f dB",
+                   env.cycle() - from_cycle,
+                   state,
+                   probe.phase_now(),
+                   probe.port_db()
+                   ));
+          next_report += longint'(PROGRESS_SYMBOLS);
+        end
+        env.wait_cycles(STATUS_POLL);
+      end
+      locked = probe.lock_rise >= from_cycle && probe.lock_rise - from_cycle <= longint'(limit);
+      if (!locked) begin
+        read_ok(env, REG_STATUS, status);
+        env.error($sformatf(
+                  "no lock within %0d symbols, STATUS 0x%04h, MSE %.2f dB",
+                  limit,
+                  status[15:0],
+                  probe.port_db()
+                  ));
+      end
+    endtask
+
+    // Check decisions against truth and measure the slicer over a window
+    static task check_window(amq_env env, startup_probe probe, int symbols, string tag,
+                             bit allow_errors = 0);
+      int step;
+      longint errors;
+      real early_db;
+      real aligned_db;
+      real late_db;
+      probe.start_decisions();
+      probe.start_measure();
+      for (int done = 0; done < symbols; done += step) begin
+        step = (symbols - done < PROGRESS_SYMBOLS) ? symbols - done : PROGRESS_SYMBOLS;
+        env.wait_cycles(step);
+        env.note($sformatf(
+                 "%s: %0d decisions, %0d errors, slicer MSE %.2f dB, port %.2f dB",
+                 tag,
+                 probe.board.checked,
+                 probe.board.errors(),
+                 probe.slicer.mse_db(),
+                 probe.port_db()
+                 ));
+      end
+      probe.board.stop();
+      probe.stop_measure();
+      probe.board.report(tag);
+
+      // Decisions, latency and broadcast alignment
+      errors = probe.board.errors();
+      early_db = probe.slicer.mse_db(0);
+      aligned_db = probe.slicer.mse_db(1);
+      late_db = probe.slicer.mse_db(2);
+      if (probe.board.checked < longint'(symbols) - 64)
+        env.error($sformatf("%s: %0d of %0d decisions valid", tag, probe.board.checked, symbols));
+      if (!allow_errors && errors != 0)
+        env.error($sformatf(
+                  "%s: %0d decision errors, first at %s", tag, errors, probe.board.first_error));
+      if (!probe.board.latency_exact()) env.error($sformatf("%s: latency not exactly L", tag));
+      env.note($sformatf(
+               "%s: slicer MSE %.2f dB at level A, %.2f dB at a fitted level, %.2f/%.2f dB at L-/+1",
+               tag,
+               aligned_db,
+               probe.slicer.fitted_db(),
+               early_db,
+               late_db
+               ));
+      if (probe.slicer.count < longint'(symbols) - 64)
+        env.error($sformatf(
+                  "%s: broadcast valid on %0d of %0d symbols", tag, probe.slicer.count, symbols));
+      else if (early_db - aligned_db < ALIGNMENT_MARGIN_DB ||
+               late_db - aligned_db < ALIGNMENT_MARGIN_DB)
+        env.error($sformatf("%s: broadcast not aligned to truth at %0d cycles", tag, BCAST_LAT));
+    endtask
+
+    // Settled sampling phase against the detector zero of the class's bias factor
+    static function void check_phase(amq_env env, line_t line, amq_mmse_file bound,
+                                     startup_probe probe, bit settled_only, ref result_t result);
+      int settled;
+      result.settled_phase = probe.mean_phase();
+      result.zero_phase = detector_zero(env, line.length, result.beta_code, bound.best_phase);
+      settled = int'($floor(result.settled_phase + 0.5));
+      settled = ((settled % 128) + 128) % 128;
+      env.note($sformatf(
+               "phase %.1f, detector zero %0d (beta %0d), best %0d, bound %.2f dB there, %.2f best",
+               result.settled_phase,
+               result.zero_phase,
+               result.beta_code,
+               bound.best_phase,
+               bound.mse_db_by_phase[settled],
+               bound.best_mse_db
+               ));
+      if (!settled_only) return;
+      if (result.zero_phase < 0) env.error("no stable zero on the detector S-curve");
+      else if (magnitude(result.settled_phase - real'(result.zero_phase)) > real'(PHASE_TOLERANCE))
+        env.error($sformatf(
+                  "sampling phase %.1f is more than %0d codes from the detector zero %0d",
+                  result.settled_phase,
+                  PHASE_TOLERANCE,
+                  result.zero_phase
+                  ));
+    endfunction
+
+    // Print one row of the results table
+    static function void summary(amq_env env, line_t line, result_t result);
+      string link;
+      string figures;
+      link = $sformatf(
+          "%s cable, %.0f ppm, amplitude %.2f, lock %0d symbols, MSE at lock %.2f dB",
+          line.length,
+          line.ppm,
+          line.amplitude,
+          result.lock_symbols,
+          result.lock_mse_db
+      );
+      figures = $sformatf(
+          "slicer %.2f dB against %.2f dB (%.2f dB over), %0d errors in %0d, phase %.1f (zero %0d)",
+          result.accuracy_db,
+          result.bound_db,
+          result.accuracy_db - result.bound_db,
+          result.symbol_errors,
+          result.decisions,
+          result.settled_phase,
+          result.zero_phase
+      );
+      env.note({"summary: ", link, ", ", figures});
+    endfunction
+
+    // Class in use and its bias factor, which must be the preset's
+    static task read_class(amq_env env, ref result_t result);
+      logic [31:0] status;
+      logic [31:0] beta;
+      read_ok(env, REG_STATUS, status);
+      read_ok(env, REG_BETA, beta);
+      result.cable_class = int'(status[9:8]);
+      result.beta_code   = int'(beta[BETA_W-1:0]);
+      if (result.beta_code != int'(PRESET_BETA[result.cable_class]))
+        env.error($sformatf(
+                  "BETA %0d in class %0d, preset %0d",
+                  result.beta_code,
+                  result.cable_class,
+                  PRESET_BETA[result.cable_class]
+                  ));
+    endtask
+
+    // Start the link automatically, then check the first decisions in TRACK
+    static task link_up(amq_env env, startup_probe probe, line_t line, output result_t result,
+                        output bit locked);
+      bit detected;
+      logic [31:0] irq_status;
+
+      locked = 0;
+      start_signal(env, probe, result, detected);
+      if (!detected) return;
+      wait_lock(env, probe, result.detect_cycle, LOCK_TARGET, locked);
+      if (!locked) return;
+
+      // Lock figures
+      result.lock_symbols = probe.lock_rise - result.detect_cycle;
+      result.lock_mse_db  = mse_port_db(probe.lock_mse);
+      env.note($sformatf(
+               "lock %0d symbols after signal detect, %0d after the signal start, MSE port %.2f dB",
+               result.lock_symbols,
+               probe.lock_rise - result.signal_cycle,
+               result.lock_mse_db
+               ));
+      read_class(env, result);
+      read_ok(env, REG_IRQ_STATUS, irq_status);
+      if (!irq_status[IRQ_LOCK_GAINED] || irq_status[IRQ_SIGNAL_LOST])
+        env.error($sformatf("IRQ_STATUS 0x%03h at lock", irq_status));
+      if (env.dut.irq !== 1'b1) env.error("irq low with LOCK_GAINED enabled and set");
+      write_ok(env, REG_IRQ_STATUS, IRQ_LINK_EVENTS);
+    endtask
+
+    // Startup matrix run: lock in time, then a short clean window
+    //
+    // The sampling phase right after lock is reported only, because the timing loop has just
+    // changed gear. A run with settle symbols checks it once the loop has settled.
+    static task startup(amq_env env, line_t line, int settle_symbols = 0);
+      startup_probe probe = new(env);
+      amq_mmse_file bound;
+      result_t result;
+      logic [31:0] tap_mask;
+      bit locked;
+      int falls;
+
+      env.note($sformatf(
+               "startup, %s cable, %.0f ppm, amplitude %.2f", line.length, line.ppm, line.amplitude
+               ));
+      if (!prepare_line(env, line)) return;
+      bound = load_bound(env, line.length);
+      if (bound == null) return;
+
+      link_up(env, probe, line, result, locked);
+      if (!locked) return;
+
+      // Decisions right after lock
+      falls = probe.lock_falls;
+      check_window(env, probe, AFTER_LOCK_SYMBOLS, "after lock");
+      if (probe.lock_falls != falls) env.error("lock lost in the window after lock");
+      check_phase(env, line, bound, probe, 0, result);
+      result.accuracy_db = probe.slicer.mse_db();
+      result.bound_db = bound.best_mse_db;
+      result.symbol_errors = probe.board.errors();
+      result.decisions = probe.board.checked;
+
+      // Settle, then check the sampling phase and the decisions again
+      void'($value$plusargs("SETTLE=%d", settle_symbols));
+      if (settle_symbols > 0) begin
+        env.note($sformatf("settling for %0d symbols", settle_symbols));
+        env.wait_cycles(settle_symbols);
+        read_ok(env, REG_TAP_MASK, tap_mask);
+        env.note($sformatf("%0d live taps after settling", live_taps(tap_mask)));
+        check_window(env, probe, AFTER_LOCK_SYMBOLS, "settled");
+        if (probe.lock_falls != falls) env.error("lock lost while settling");
+        check_phase(env, line, bound, probe, 1, result);
+        result.accuracy_db = probe.slicer.mse_db();
+        result.symbol_errors += probe.board.errors();
+        result.decisions += probe.board.checked;
+      end
+      summary(env, line, result);
+    endtask
+
+    // Converged slicer MSE against the SciPy bound on the same channel and noise
+    static task accuracy(amq_env env, line_t line, int symbols, bit count_errors);
+      startup_probe probe = new(env);
+      amq_mmse_file bound;
+      result_t result;
+      logic [31:0] gain_phase;
+      logic [31:0] tap_mask;
+      bit locked;
+      int falls;
+      int live;
+
+      env.note($sformatf(
+               "accuracy, %s cable, %.0f ppm, transformer %.0f kHz",
+               line.length,
+               line.ppm,
+               line.corner_hz / 1.0e3
+               ));
+      if (!prepare_line(env, line)) return;
+      bound = load_bound(env, line.length);
+      if (bound == null) return;
+      env.note($sformatf(
+               "bound %.2f dB at phase %0d, pga %0d", bound.best_mse_db, bound.best_phase, bound.pga
+               ));
+
+      link_up(env, probe, line, result, locked);
+      if (!locked) return;
+
+      // Converge through the settle dwell and the prune check
+      env.note($sformatf("converging for %0d symbols", CONVERGE_SYMBOLS));
+      falls = probe.lock_falls;
+      env.wait_cycles(CONVERGE_SYMBOLS);
+      read_ok(env, REG_GAIN_PHASE, gain_phase);
+      read_ok(env, REG_TAP_MASK, tap_mask);
+      live = live_taps(tap_mask);
+      env.note($sformatf(
+               "converged: pga_gain %0d, pi_code %0d, %0d live taps, MSE port %.2f dB",
+               gain_phase[PGA_W-1:0],
+               gain_phase[14:8],
+               live,
+               probe.port_db()
+               ));
+      result.bound_db = bound_at_gain(env, line.length, bound, int'(gain_phase[PGA_W-1:0]));
+
+      // Measure and check every decision
+      check_window(env, probe, symbols, "converged", count_errors);
+      if (probe.lock_falls != falls) env.error("lock lost after convergence");
+      check_phase(env, line, bound, probe, 1, result);
+      result.accuracy_db = probe.slicer.mse_db();
+      result.symbol_errors = probe.board.symbol_errors;
+      result.decisions = probe.board.checked;
+      read_ok(env, REG_TAP_MASK, tap_mask);
+      live = live_taps(tap_mask);
+      env.note($sformatf(
+               "measured %.2f dB, bound %.2f dB, %.2f dB over, %0d live taps at the end",
+               result.accuracy_db,
+               result.bound_db,
+               result.accuracy_db - result.bound_db,
+               live
+               ));
+
+      // Check the figure, which only a run without the transformer can hold to the bound
+      if (!count_errors && result.accuracy_db > result.bound_db + ACCURACY_MARGIN_DB)
+        env.error($sformatf(
+                  "slicer MSE %.2f dB is more than %.1f dB above the bound %.2f dB",
+                  result.accuracy_db,
+                  ACCURACY_MARGIN_DB,
+                  result.bound_db
+                  ));
+      if (!count_errors && result.accuracy_db < result.bound_db - BOUND_SLACK_DB)
+        env.error($sformatf(
+                  "slicer MSE %.2f dB beats the bound %.2f dB, check the measurement",
+                  result.accuracy_db,
+                  result.bound_db
+                  ));
+      if (count_errors) begin
+        env.note($sformatf(
+                 "SER: %0d symbol errors and %0d bit errors in %0d decisions",
+                 probe.board.symbol_errors,
+                 probe.board.bit_errors,
+                 probe.board.checked
+                 ));
+        if (probe.board.symbol_errors > SER_ERRORS_ALLOWED)
+          env.error($sformatf(
+                    "%0d symbol errors in %0d decisions, SER above 1e-5",
+                    probe.board.symbol_errors,
+                    probe.board.checked
+                    ));
+      end
+      summary(env, line, result);
+    endtask
+
+    // Class that a preset load takes at a gain code, with the reset boundaries
+    static function int expected_class(int pga);
+      if (pga < int'(CFG_RESET.class_gain1)) return 0;
+      if (pga < int'(CFG_RESET.class_gain2)) return 1;
+      if (pga < int'(CFG_RESET.class_gain3)) return 2;
+      return 3;
+    endfunction
+
+    // Forced MSE alarm: lock lost, RETRAIN raised, TRACK again
+    //
+    // A lowered MSE_ALARM holds from the cycle after the write's access phase, so the retrain
+    // is expected exactly ALARM_DWELL cycles later. A noise step is timed on the MSE port, which
+    // may trail the sequencer's own estimate by a cycle or two.
+    static task retrain(amq_env env, line_t line, bit noise_step, real step_sigma, int alarm_dwell);
+      startup_probe probe = new(env);
+      amq_mmse_file bound;
+      result_t result;
+      logic [31:0] status;
+      logic [31:0] irq_status;
+      logic [31:0] gain_phase;
+      logic [31:0] tap_mask;
+      bit locked;
+      longint alarm_start;
+      longint relock_from;
+      int threshold;
+      int retrain_class;
+
+      env.note($sformatf(
+               "retrain by %s, %s cable, %.0f ppm",
+               noise_step ? "a noise step" : "a lowered MSE_ALARM",
+               line.length,
+               line.ppm
+               ));
+      if (!prepare_line(env, line)) return;
+      bound = load_bound(env, line.length);
+      if (bound == null) return;
+      link_up(env, probe, line, result, locked);
+      if (!locked) return;
+      env.wait_cycles(AFTER_LOCK_SYMBOLS);
+      if (alarm_dwell != int'(CFG_RESET.alarm_dwell)) write_ok(env, REG_ALARM_DWELL, alarm_dwell);
+
+      // Raise the MSE above the alarm, or lower the alarm below the MSE
+      if (noise_step) begin
+        threshold = int'(CFG_RESET.mse_alarm);
+        env.plant.awgn.sigma = step_sigma;
+        alarm_start = env.cycle();
+        probe.watch_alarm(threshold, alarm_start);
+        env.note($sformatf("noise raised to sigma %.4f V", step_sigma));
+      end else begin
+        threshold = 0;
+        write_ok(env, REG_MSE_ALARM, 32'h0);
+        alarm_start = env.apb.done_cycle + 1;
+        probe.watch_alarm(threshold, alarm_start);
+        env.note($sformatf("MSE_ALARM lowered to 0 from cycle %0d", alarm_start));
+      end
+
+      // Wait for the retrain
+      while (probe.lock_fall < alarm_start && env.cycle() - alarm_start < 2 * alarm_dwell + 50_000)
+        env.wait_cycles(STATE_POLL);
+      if (probe.lock_fall < alarm_start) begin
+        env.error($sformatf("no retrain, MSE %.2f dB", probe.port_db()));
+        return;
+      end
+
+      // Undo the cause before the link can lock again
+      if (noise_step) env.plant.awgn.sigma = SIGMA_BOUND;
+      else write_ok(env, REG_MSE_ALARM, 32'(CFG_RESET.mse_alarm));
+      read_ok(env, REG_STATUS, status);
+      read_ok(env, REG_IRQ_STATUS, irq_status);
+      read_ok(env, REG_GAIN_PHASE, gain_phase);
+      read_ok(env, REG_TAP_MASK, tap_mask);
+      env.note($sformatf(
+               "lock lost in cycle %0d after %0d symbols over the alarm, STATUS 0x%04h, IRQ 0x%03h",
+               probe.lock_fall,
+               probe.alarm_run_at_fall,
+               status[15:0],
+               irq_status
+               ));
+
+      // Check the retrain against the dwell
+      if (!noise_step && probe.lock_fall != alarm_start + longint'(alarm_dwell))
+        env.error($sformatf(
+                  "lock fell in cycle %0d, expected %0d (ALARM_DWELL %0d after cycle %0d)",
+                  probe.lock_fall,
+                  alarm_start + longint'(alarm_dwell),
+                  alarm_dwell,
+                  alarm_start
+                  ));
+      if (noise_step && (probe.alarm_run_at_fall < longint'(alarm_dwell) - ALARM_SLACK ||
+                         probe.alarm_run_at_fall > longint'(alarm_dwell) + ALARM_SLACK))
+        env.error($sformatf(
+                  "retrain after %0d symbols above the alarm on the port, ALARM_DWELL %0d",
+                  probe.alarm_run_at_fall,
+                  alarm_dwell
+                  ));
+
+      // Check the state, the preset class, the live taps and the events
+      if (status[2:0] != ST_BLIND || status[4])
+        env.error($sformatf("STATUS 0x%04h after the retrain, BLIND expected", status[15:0]));
+      retrain_class = expected_class(int'(gain_phase[PGA_W-1:0]));
+      if (int'(status[9:8]) != retrain_class)
+        env.error($sformatf(
+                  "class %0d loaded at pga_gain %0d, class %0d expected",
+                  status[9:8],
+                  gain_phase[PGA_W-1:0],
+                  retrain_class
+                  ));
+      if (tap_mask[EQ_TAPS-1:0] != '1)
+        env.error($sformatf("TAP_MASK 0x%07h after the retrain", tap_mask[EQ_TAPS-1:0]));
+      if (probe.valid_fall < 0 || probe.valid_fall - probe.lock_fall > longint'(LATENCY))
+        env.error($sformatf("dec_valid still high %0d cycles into BLIND", LATENCY));
+      else
+        env.note($sformatf("dec_valid low %0d cycles after lock", probe.valid_fall - probe.lock_fall
+                 ));
+      if (!irq_status[IRQ_RETRAIN] || !irq_status[IRQ_LOCK_LOST] || irq_status[IRQ_SIGNAL_LOST])
+        env.error($sformatf("IRQ_STATUS 0x%03h after the retrain", irq_status));
+      if (env.dut.irq !== 1'b1) env.error("irq low after the retrain");
+      write_ok(env, REG_IRQ_STATUS, IRQ_LINK_EVENTS);
+
+      // Lock again and check decisions
+      relock_from = probe.lock_fall;
+      wait_lock(env, probe, relock_from, LOCK_TARGET, locked);
+      if (!locked) return;
+      result.lock_symbols = probe.lock_rise - relock_from;
+      result.lock_mse_db  = mse_port_db(probe.lock_mse);
+      read_class(env, result);
+      env.note($sformatf(
+               "lock again %0d symbols after the retrain, MSE port %.2f dB",
+               result.lock_symbols,
+               result.lock_mse_db
+               ));
+      read_ok(env, REG_IRQ_STATUS, irq_status);
+      if (!irq_status[IRQ_LOCK_GAINED] || irq_status[IRQ_RETRAIN] || irq_status[IRQ_SIGNAL_LOST])
+        env.error($sformatf("IRQ_STATUS 0x%03h after the relock", irq_status));
+      check_window(env, probe, RELOCK_SYMBOLS, "relocked");
+      check_phase(env, line, bound, probe, 0, result);
+      result.accuracy_db = probe.slicer.mse_db();
+      result.bound_db = bound.best_mse_db;
+      result.symbol_errors = probe.board.errors();
+      result.decisions = probe.board.checked;
+      summary(env, line, result);
+    endtask
+
+  endclass
+
+  // Test names and their runs
+  task automatic run(string name, amq_env env, output bit found);
+    found = 1'b1;
+    case (name)
+      "startup_1m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", -200.0));
+      "startup_1m_0": amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", 0.0));
+      "startup_1m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", 200.0));
+      "startup_1m_p200_amp105":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", 200.0, 1.05),
+                                 PHASE_SETTLE_SYMBOLS);
+      "startup_5m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("5m", 200.0));
+      "startup_10m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("10m", -200.0));
+      "startup_20m_0":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("20m", 0.0));
+      "startup_30mk_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("30m_ks115d80", 200.0));
+      "startup_35m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("35m", -200.0));
+      "startup_50m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("50m", -200.0));
+      "startup_50m_0":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("50m", 0.0));
+      "startup_50m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("50m", 200.0));
+      "startup_65m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("65m", 200.0));
+      "startup_80m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("80m", -200.0));
+      "startup_90mk_0":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("90m_ks115d80", 0.0));
+      "startup_100m_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", -200.0));
+      "startup_100m_0":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", 0.0));
+      "startup_100m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", 200.0));
+      "startup_100m_m200_amp95":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", -200.0, 0.95),
+                                 PHASE_SETTLE_SYMBOLS);
+      "accuracy_100m":
+      amq_startup_tests::accuracy(env, amq_startup_tests::standard_line("100m", 0.0, 1.0, 0.0),
+                                  ACCURACY_SYMBOLS, 0);
+      "ser_100m":
+      amq_startup_tests::accuracy(env, amq_startup_tests::standard_line("100m", 200.0), SER_SYMBOLS,
+                                  1);
+      "retrain_alarm_10m":
+      amq_startup_tests::retrain(env, amq_startup_tests::standard_line("10m", 0.0), 0, 0.0, 4_096);
+      "retrain_noise_10m":
+      amq_startup_tests::retrain(env, amq_startup_tests::standard_line("10m", 0.0), 1, 0.25,
+                                 65_536);
+      default: found = 1'b0;
+    endcase
+  endtask
+
+endpackage
