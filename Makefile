@@ -1,0 +1,44 @@
+# Amlune-EQ build
+
+BUILD ?= build
+RTL_F := rtl/amq_eq.f
+SUITES ?= dv/tests/suites.txt
+SIMS ?= poppy verilator
+export KNOWN := dv/tests/known_failures.txt
+
+.PHONY: all ci lint lint-verilator lint-slang gen-check clean
+
+all: lint elab test
+
+include tools/tools.mk
+
+# Verilator and slang on the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator"
+	verilator --lint-only -Wall lint/verilator.vlt -f $(RTL_F) --top-module amq_eq
+
+lint-slang:
+	@echo "lint: slang"
+	slang --quiet -Wextra -f $(RTL_F) --top amq_eq
+
+# Regenerate the generated files and compare them with the committed ones
+gen-check:
+	@bash dv/tests/cases/check_generated.sh $(BUILD)/gen
+
+# Every check of the continuous integration, with one final count
+ci:
+	@bash dv/ci_checks.sh
+
+clean:
+	rm -rf $(BUILD)
+
+# Line and branch coverage of the RTL over every suite, with the cover points
+.PHONY: coverage formal
+coverage:
+	@bash dv/coverage/run_coverage.sh $(SUITES) $(BUILD)/coverage
+
+# Formal proofs of the sequencer, FFE, timing recovery and tone cell
+formal:
+	@bash dv/formal/run_formal.sh $(BUILD)/formal
