@@ -75,7 +75,7 @@ run_one() {
   elif [ $known = yes ]; then
     echo "KNOWN $sim $suite/$name (${seconds}s, exit $status): in the known-issues list"
   else
-    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E 'FAILED|Error|error' "$log" | cut -c1-160)"
+    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E '%Error|Error:|FAILED|Assertion failed' "$log" | cut -c1-160)"
   fi
 }
 export -f run_one sources
