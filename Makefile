@@ -3,7 +3,6 @@
 BUILD ?= build
 RTL_F := rtl/amq_eq.f
 SUITES ?= dv/tests/suites.txt
-SIMS ?= poppy verilator
 export KNOWN := dv/tests/known_failures.txt
 
 .PHONY: all ci lint lint-verilator lint-slang gen-check clean
