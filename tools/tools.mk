@@ -1,6 +1,7 @@
 # Tool commands for synthesis, simulation and equivalence
 
 POPPY ?= poppy
+SIMS ?= poppy verilator
 GATESYN ?= gatesyn
 TOOLS_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 
