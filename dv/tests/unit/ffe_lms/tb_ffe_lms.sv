@@ -312,12 +312,22 @@ module tb_ffe_lms;
   endfunction
 
   // Run one cycle: drive after the rising edge, check and model at the falling edge
+  // Step the model at the falling edge of every cycle that run_cycle drives. The
+  // model runs from one place, so that the simulator builds its code once.
+  bit model_step = 1'b0;
+
+  always @(negedge clk) begin
+    if (model_step) begin
+      if (rst_n) model_cycle();
+      else model_reset();
+    end
+  end
+
   task automatic run_cycle();
     drive();
-    @(negedge clk);
-    if (rst_n) model_cycle();
-    else model_reset();
+    model_step = 1'b1;
     @(posedge clk);
+    model_step = 1'b0;
     #1;
     cycle++;
     drive_load  = 1'b0;
