@@ -93,7 +93,7 @@ are those of the customer's requirements.
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz | `make test`: `top/ser_100m` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | 15,074 to 37,143 symbols on 22 of 23 runs (cables 1 m to 100 m and two loss variants, ±200 ppm, amplitude ±5 %); 100 m at -200 ppm and -5 % does not lock | `make test`: `top/startup_*` |
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m); one 100 m seed of three reaches 22.5 and 21.5 dB | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
-| At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 23 taps live (target missed); updates per symbol: FFE 0.0625, DFE 0.032, level 0.032, BLW 0.0625 | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
+| At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 18 taps live (target missed); updates per symbol: strobe 0.0625, FFE 0.0625, DFE 0.030, level 0.031, BLW 0.0625 (each loop updates on its strobe only) | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
 | 90 % line and branch coverage | 97.5 % of lines, 95.2 % of branches, 32 of 32 cover points | `make coverage` |
 | Formal properties | retrain and signal-loss bounds, FFE latency in every pruning state, one PI code per cycle, tone lock only above the threshold: all proved | `make formal` |
@@ -106,7 +106,7 @@ not fail `make ci`, and below.
 
 | Item | Reason |
 | --- | --- |
-| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 23 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
+| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 18 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
 | `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. |
 | `top/tone_target_100m_s2` | Interference target missed on one 100 m seed (22.5 and 21.5 dB): a prune pass during the cancellation costs about 12 dB for 8,000 symbols. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
