@@ -117,6 +117,7 @@ not fail `make ci`, and below.
 | `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early` | A dead cable with two tones reaches TRACK: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
+| Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
 | `make mutants` | The first run of the 30 planted faults killed 6; most survivors sit in adaptive logic that their named fixed-tap tests do not exercise. The table is being pointed at tests that reach those lines, and the target is not part of `make ci` yet. |
 | `make pnr` | Layout, routed timing at both corners, equivalence of the routed netlist and the netlist simulation from X have not been run. |
 | Long run at level 0 | The plant injects long runs at +1 and -1 only, so a run held at the 0 level is not tested. |
