@@ -95,7 +95,7 @@ are those of the customer's requirements.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m); one 100 m seed of three reaches 22.5 and 21.5 dB | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
 | At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 18 taps live (target missed); updates per symbol: strobe 0.0625, FFE 0.0625, DFE 0.030, level 0.031, BLW 0.0625 (each loop updates on its strobe only) | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
-| 90 % line and branch coverage | 97.5 % of lines, 95.2 % of branches, 32 of 32 cover points | `make coverage` |
+| 90 % line and branch coverage | 97.9 % of lines, 95.7 % of branches, 32 of 32 cover points | `make coverage` |
 | Formal properties | retrain and signal-loss bounds, FFE latency in every pruning state, one PI code per cycle, tone lock only above the threshold: all proved | `make formal` |
 
 ## Known issues
