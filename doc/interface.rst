@@ -441,8 +441,17 @@ with the decisions:
     z(n) = x(n) a(n-1) - x(n-1) a(n) - a(n) · round(beta · x(n))
 
 in full-scale units. The bias factor beta comes with every preset and can be
-written by software. A symbol is used when the decision broadcast marks it
-usable (BLIND, TRAIN, TRACK and MANUAL) and it is neither erased nor guarded.
+written by software.
+
+The decision of the symbol whose main sample is captured in cycle i reaches
+the loops in cycle b = i + 13. The timing loop uses that symbol only if the
+broadcast marks it usable (BLIND, TRAIN, TRACK and MANUAL), it is neither
+erased nor guarded, and in every cycle from b - 10 to b + 2 the loop runs and
+neither the timing hold (``STATUS.TIMING_HOLD``) nor the run flag
+(``STATUS.RUN_FLAG``, a long run flagged or in its hold-off) is set. Its update
+reaches the phase and frequency registers at the end of cycle b + 2. A symbol
+that is not used, its beta term included, changes neither register, because
+in a long run the bias term would otherwise drive the phase away.
 
 A second-order loop with a phase and a frequency register drives
 ``pi_code``. For every used symbol the frequency register gains
