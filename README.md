@@ -107,7 +107,7 @@ not fail `make ci`, and below.
 | Item | Reason |
 | --- | --- |
 | `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 18 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
-| `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. |
+| `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. On 100 m, BLIND acquisition is marginal on other seeds too (4,900 to 43,000 symbols): during phase slips the frequency register drifts to the wrong sign. A stronger proportional step in the acquisition gear helps but fixes no seed set completely, so the reset gains are unchanged. |
 | `top/tone_target_100m_s2` | Interference target missed on one 100 m seed (22.5 and 21.5 dB): a prune pass during the cancellation costs about 12 dB for 8,000 symbols. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
 | `top/tone_removed` | A tone removed while its cell is in pull-in: the cell reports lock later at a weight power just above the detection threshold with no tone present. |
