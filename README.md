@@ -118,7 +118,8 @@ not fail `make ci`, and below.
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
 | Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
-| `make mutants` | The first run of the 30 planted faults killed 6; most survivors sit in adaptive logic that their named fixed-tap tests do not exercise. The table is being pointed at tests that reach those lines, and the target is not part of `make ci` yet. |
+| `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
+| Timing loop clipping | The integral and proportional steps are clipped before they are added, so from the opposite bound a large step lands short of the bound that saturating the sum would give. It shows only with KI at about 6 or less, not with the reset gains. Found by `top/tr_integral_clip`. |
 | `make pnr` | Layout, routed timing at both corners, equivalence of the routed netlist and the netlist simulation from X have not been run. |
 | Long run at level 0 | The plant injects long runs at +1 and -1 only, so a run held at the 0 level is not tested. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
