@@ -173,6 +173,22 @@ package amq_test_lib_pkg;
   endclass
 
   // Test names and their runs
+  // MSE port value in dB
+  function automatic real mse_port_db(real value);
+    return to_db(value / (2.0 ** MSE_FRAC));
+  endfunction
+
+  // Cable class that the specification selects for a settled gain code, from the
+  // register model's reset value of PRESET_CLASS
+  function automatic int expected_class(int gain);
+    amq_reg_model regs = new();
+    logic [31:0] bounds = regs.lookup(REG_PRESET_CLASS).reset_value;
+    if (gain < int'(bounds[4:0])) return 0;
+    if (gain < int'(bounds[12:8])) return 1;
+    if (gain < int'(bounds[20:16])) return 2;
+    return 3;
+  endfunction
+
   // Line noise of a cable: standard on long cables, quiet on short ones
   function automatic real line_sigma(string length);
     return (length == "100m") ? SIGMA_STANDARD : SIGMA_QUIET;
@@ -308,7 +324,7 @@ package amq_test_lib_pkg;
     for (int done = 0; done < symbols; done += step) begin
       step = (symbols - done < REPORT_SYMBOLS) ? symbols - done : REPORT_SYMBOLS;
       env.wait_cycles(step);
-      port_db  = to_db(real'(env.dut.mse) / (2.0 ** MSE_FRAC));
+      port_db  = mse_port_db(real'(env.dut.mse));
       model_db = to_db(model.mse_leaky);
       env.note($sformatf(
                "%0d symbols: %0d errors, %0d mismatches, MSE %.2f dB, port %.2f dB",

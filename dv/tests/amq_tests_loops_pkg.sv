@@ -89,10 +89,6 @@ package amq_tests_loops_pkg;
       (32'd1 << IRQ_RETRAIN);
   localparam logic [EQ_TAPS-1:0] ALL_TAPS = '1;
 
-  function automatic real mse_port_db(real value);
-    return to_db(value / (2.0 ** MSE_FRAC));
-  endfunction
-
   function automatic real port_db(amq_env env);
     return mse_port_db(real'(env.dut.mse));
   endfunction

@@ -343,13 +343,6 @@ package amq_tests_power_pkg;
     endtask
 
     // Class that the settled gain code selects at the reset boundaries
-    static function int expected_class(int gain);
-      if (gain < 8) return 0;
-      if (gain < 10) return 1;
-      if (gain < 12) return 2;
-      return 3;
-    endfunction
-
     // Check decisions against truth over a run of symbols
     static task check_segment(amq_env env, amq_monitor monitor, int symbols, string tag,
                               longint allowed_errors = 0);

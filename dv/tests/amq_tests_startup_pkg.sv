@@ -288,10 +288,6 @@ package amq_tests_startup_pkg;
       return line;
     endfunction
 
-    static function real mse_port_db(int value);
-      return to_db(real'(value) / (2.0 ** MSE_FRAC));
-    endfunction
-
     static function int live_taps(logic [31:0] tap_mask);
       return $countones(tap_mask[EQ_TAPS-1:0]);
     endfunction
@@ -768,13 +764,6 @@ package amq_tests_startup_pkg;
     endtask
 
     // Class that a preset load takes at a gain code, with the reset boundaries
-    static function int expected_class(int pga);
-      if (pga < int'(CFG_RESET.class_gain1)) return 0;
-      if (pga < int'(CFG_RESET.class_gain2)) return 1;
-      if (pga < int'(CFG_RESET.class_gain3)) return 2;
-      return 3;
-    endfunction
-
     // Forced MSE alarm: lock lost, RETRAIN raised, TRACK again
     //
     // A lowered MSE_ALARM holds from the cycle after the write's access phase, so the retrain
