@@ -74,73 +74,79 @@ module amq_fe_agc
 
   // Look up the inverse PGA step, round(1024 * 10^(-delta/20))
   function automatic logic [GAIN_W-1:0] gain_table(input delta_t delta);
+    logic [GAIN_W-1:0] gain;
     case (delta)
-      -5'sd8:  return 12'd2572;
-      -5'sd7:  return 12'd2292;
-      -5'sd6:  return 12'd2043;
-      -5'sd5:  return 12'd1821;
-      -5'sd4:  return 12'd1623;
-      -5'sd3:  return 12'd1446;
-      -5'sd2:  return 12'd1289;
-      -5'sd1:  return 12'd1149;
-      5'sd1:   return 12'd913;
-      5'sd2:   return 12'd813;
-      5'sd3:   return 12'd725;
-      5'sd4:   return 12'd646;
-      5'sd5:   return 12'd576;
-      5'sd6:   return 12'd513;
-      5'sd7:   return 12'd457;
-      5'sd8:   return 12'd408;
-      default: return GAIN_UNITY;
+      -5'sd8:  gain = 12'd2572;
+      -5'sd7:  gain = 12'd2292;
+      -5'sd6:  gain = 12'd2043;
+      -5'sd5:  gain = 12'd1821;
+      -5'sd4:  gain = 12'd1623;
+      -5'sd3:  gain = 12'd1446;
+      -5'sd2:  gain = 12'd1289;
+      -5'sd1:  gain = 12'd1149;
+      5'sd1:   gain = 12'd913;
+      5'sd2:   gain = 12'd813;
+      5'sd3:   gain = 12'd725;
+      5'sd4:   gain = 12'd646;
+      5'sd5:   gain = 12'd576;
+      5'sd6:   gain = 12'd513;
+      5'sd7:   gain = 12'd457;
+      5'sd8:   gain = 12'd408;
+      default: gain = GAIN_UNITY;
     endcase
+    return gain;
   endfunction
 
   // Look up the line referral, round(256 * 10^(-(code - 12)/20))
   function automatic logic [LINE_SCALE_W-1:0] line_scale(input logic [PGA_W-1:0] code);
+    logic [LINE_SCALE_W-1:0] scale;
     case (code)
-      5'd0:    return 10'd1019;
-      5'd1:    return 10'd908;
-      5'd2:    return 10'd810;
-      5'd3:    return 10'd722;
-      5'd4:    return 10'd643;
-      5'd5:    return 10'd573;
-      5'd6:    return 10'd511;
-      5'd7:    return 10'd455;
-      5'd8:    return 10'd406;
-      5'd9:    return 10'd362;
-      5'd10:   return 10'd322;
-      5'd11:   return 10'd287;
-      5'd12:   return 10'd256;
-      5'd13:   return 10'd228;
-      5'd14:   return 10'd203;
-      5'd15:   return 10'd181;
-      5'd16:   return 10'd162;
-      5'd17:   return 10'd144;
-      5'd18:   return 10'd128;
-      5'd19:   return 10'd114;
-      5'd20:   return 10'd102;
-      5'd21:   return 10'd91;
-      5'd22:   return 10'd81;
-      5'd23:   return 10'd72;
-      5'd24:   return 10'd64;
-      5'd25:   return 10'd57;
-      5'd26:   return 10'd51;
-      5'd27:   return 10'd46;
-      5'd28:   return 10'd41;
-      5'd29:   return 10'd36;
-      5'd30:   return 10'd32;
-      default: return 10'd29;
+      5'd0:    scale = 10'd1019;
+      5'd1:    scale = 10'd908;
+      5'd2:    scale = 10'd810;
+      5'd3:    scale = 10'd722;
+      5'd4:    scale = 10'd643;
+      5'd5:    scale = 10'd573;
+      5'd6:    scale = 10'd511;
+      5'd7:    scale = 10'd455;
+      5'd8:    scale = 10'd406;
+      5'd9:    scale = 10'd362;
+      5'd10:   scale = 10'd322;
+      5'd11:   scale = 10'd287;
+      5'd12:   scale = 10'd256;
+      5'd13:   scale = 10'd228;
+      5'd14:   scale = 10'd203;
+      5'd15:   scale = 10'd181;
+      5'd16:   scale = 10'd162;
+      5'd17:   scale = 10'd144;
+      5'd18:   scale = 10'd128;
+      5'd19:   scale = 10'd114;
+      5'd20:   scale = 10'd102;
+      5'd21:   scale = 10'd91;
+      5'd22:   scale = 10'd81;
+      5'd23:   scale = 10'd72;
+      5'd24:   scale = 10'd64;
+      5'd25:   scale = 10'd57;
+      5'd26:   scale = 10'd51;
+      5'd27:   scale = 10'd46;
+      5'd28:   scale = 10'd41;
+      5'd29:   scale = 10'd36;
+      5'd30:   scale = 10'd32;
+      default: scale = 10'd29;
     endcase
+    return scale;
   endfunction
 
   // Clamp the gain change since lock to the table
   function automatic delta_t clamp_delta(input logic [PGA_W-1:0] code,
                                          input logic [PGA_W-1:0] reference);
     logic signed [PGA_W:0] difference;
+    delta_t clamped;
     difference = $signed({1'b0, code}) - $signed({1'b0, reference});
-    if (difference > (PGA_W + 1)'(DELTA_LIMIT)) return DELTA_W'(DELTA_LIMIT);
-    if (difference < -(PGA_W + 1)'(DELTA_LIMIT)) return -DELTA_W'(DELTA_LIMIT);
-    return DELTA_W'(difference);
+    if (difference > (PGA_W + 1)'(DELTA_LIMIT)) clamped = DELTA_W'(DELTA_LIMIT);
+    else if (difference < -(PGA_W + 1)'(DELTA_LIMIT)) clamped = -DELTA_W'(DELTA_LIMIT);
+    else clamped = DELTA_W'(difference);
+    return clamped;
   endfunction
 
   // Measure magnitude and clipping
