@@ -124,7 +124,28 @@ Equalizer adaptation
     One LMS engine with one multiplier serves all FFE taps in round-robin
     order. DFE taps update by adding or subtracting the scaled error. Updates
     happen on the sequencer's update strobe, once per symbol during startup and
-    once every 16 symbols after convergence.
+    the prune policy and once every 16 symbols after. The FFE engine needs two
+    cycles from the error to its write, so the DFE, level and slow BLW updates
+    carry their operands two cycles further and write in the same cycle. The
+    power target counts cycles with any coefficient enable, which therefore
+    stays at one in 16.
+
+Power policy
+    After the settle dwell in TRACK the policy prunes taps in steps of rising
+    threshold. Each threshold is a fraction of the cursor, applied by shift:
+    FFE taps against the cursor coefficient and DFE taps against the level,
+    which is the cursor's amplitude at the slicer, so one setting serves every
+    preset gain. A step prunes every live tap below its threshold, lets the
+    remaining taps take over at the acquisition step, settles them at the
+    tracking step, and compares the mean MSE with a reference and a guard.
+    Averaging over 4,096 symbols keeps the estimate's own noise well below the
+    guard. The reference only falls from step to step, so the steps together
+    cannot cost more than one guard. A failed step restores its taps and runs
+    the re-adapt and settle parts once more, because the live taps have moved to
+    cover the pruned ones and would otherwise leave the link worse than before
+    the step. The guard is absolute in MSE units, so it allows a large relative
+    rise on a short cable, where the MSE is far below what the slicer needs,
+    and a small one on 100 m.
 
 Tone cancellation
     Each tone cell runs a numerically controlled oscillator, a leaky complex
@@ -141,7 +162,7 @@ IDLE     waits for signal detect, decisions invalid
 AGC      AGC at full rate, equalizer and timing idle
 BLIND    cable-class preset, acquisition gear, adaptation on every symbol
 TRAIN    decision-directed, decisions valid
-TRACK    lock, tracking gear, decimation and pruning after a settle dwell
+TRACK    lock, tracking gear, prune policy and decimation after a settle dwell
 MANUAL   software taps, timing and AGC running, decisions valid
 =======  =================================================================
 

@@ -70,7 +70,7 @@ is in the known-issues list of the README.
    * - R11
      - medium
      - One failed prune check restores all taps until a retrain that never comes.
-     - Only the pass's taps are restored and the pass is retried later with a lower threshold. A window with a pull-in, an AGC step or a timing hold is void.
+     - A failed step restores only its own taps and ends the policy, so the taps of the steps that passed stay pruned. A pull-in, an AGC step or a timing hold pauses the policy and restarts the window in progress.
      - ``top/power_tone_check``
    * - R12
      - medium
@@ -112,3 +112,13 @@ is in the known-issues list of the README.
      - Lock hysteresis reports lock for a fading tone below the detection threshold.
      - A retention flag keeps the cell on the tone, and lock is reported only while \|w\|² is at or above the detection threshold.
      - ``top/tone_lock_invariant``, the tone cell proof of ``make formal``
+   * - R19
+     - medium
+     - A failed prune step restores only its own taps while the live taps keep what they took over from them. On 100 m the restored link's excess MSE is about 15 times that of the failed step, which breaks the accuracy target and can trip a retrain that repeats the same step.
+     - After a failed step the re-adapt and settle parts of the window run once more with the restored taps, and then the policy ends.
+     - ``top/power_fail_restore_10m``, ``top/power_fail_restore_100m``
+   * - S6
+     - medium
+     - The FFE engine writes two cycles after the error while the DFE, level and slow BLW write in the cycle of the error, so one strobe enables coefficient registers in two cycles and the cycles with any enable come to 0.109 per cycle against the limit of 1/16.
+     - The DFE, level and slow BLW updates carry their operands two cycles and write in the FFE engine's cycle, with the same squash rules.
+     - ``top/power_10m``, ``top/power_10m_quiet`` (cycles with any coefficient enable)

@@ -157,8 +157,8 @@ Code    State     Behaviour
                   equalizer, level and BLW adapt in the acquisition gear at every
                   symbol on the slicer's own decisions.
 3       TRAIN     Decision-directed, acquisition gear, ``dec_valid`` high.
-4       TRACK     ``lock`` high, tracking gear. After the settle dwell the tracking
-                  decimation and the prune pass apply.
+4       TRACK     ``lock`` high, tracking gear. After the settle dwell the prune
+                  policy runs, and the tracking decimation applies once it ends.
 5       MANUAL    Software-loaded taps and level, no equalizer adaptation. Timing and
                   AGC run. ``dec_valid`` high.
 ======  ========  ===================================================================
@@ -205,7 +205,7 @@ selects ``PRESET_CLASS.CLASS``.
 FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
 ``CTRL.FREEZE`` is 1, while a long run is flagged or in its hold-off, and while
 any tone cell is in pull-in. The timing hold starts on every preset load, on
-entry into TRACK and on every prune pass that powers a tap down.
+entry into TRACK and on every prune step that powers a tap down.
 
 The sequencer also watches the activity of the decisions, because a dead
 cable that still picks up cancelled tones gives decisions of 0 with an
@@ -217,9 +217,22 @@ also need the last complete window not to be low. The reset window of 2,048
 symbols is longer than the longest run of one level.
 
 The update strobe marks the symbols on which coefficients may update. It comes
-on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
-TRACK. After that it comes on the first symbol and then on one symbol in
-``DECIM.DECIM`` (a value of 0 acts as 1).
+on every symbol outside TRACK, during the first ``SETTLE_DWELL`` symbols of
+TRACK and while the prune policy runs. After that it comes on the first symbol
+and then on one symbol in ``DECIM.DECIM`` (a value of 0 acts as 1). With
+``CTRL.PRUNE_EN`` at 0 the decimation applies from the end of the settle dwell.
+
+Every coefficient write that a strobe causes lands in one clock cycle. If the
+decision broadcast brings the strobe symbol in cycle T, the FFE tap, the DFE
+tap, the level and the slow-gear BLW estimate are written at the end of cycle
+T + 2 (see FFE adaptation, DFE and level adaptation and Front end). In TRACK
+after the policy has ended, the coefficient registers of the equalizer path
+are therefore enabled in at most one cycle in ``DECIM.DECIM``.
+
+The equalizer gear selects the step sizes of the FFE, DFE and level. It is the
+acquisition gear outside TRACK and in the re-adapt parts of the prune policy,
+and the tracking gear elsewhere in TRACK. ``STATUS.GEAR`` shows the gear of
+the timing loop, which the prune policy does not change.
 
 Front end
 ---------
@@ -287,8 +300,10 @@ where e(n) is the error of the symbol in full-scale units and MU is
 multiple of 2^-28, halves up, and sat() limits b to [-1, 1 - 2^-28] and sets
 ``SAT_FLAGS`` bit 7. A positive error means that the sample was too high, so b
 grows. The error of a symbol reaches the estimator 9 cycles after its main
-sample left the front end, and the new estimate first acts on the sample that
-leaves the front end 13 cycles after that main sample. With ``CTRL.BLW_EN`` at
+sample left the front end (cycle T of the FFE adaptation). A slow-gear update
+is written at the end of cycle T + 2, the write cycle of the FFE, DFE and level
+updates of the same strobe, so it first acts on the sample that leaves the
+front end 15 cycles after that main sample. With ``CTRL.BLW_EN`` at
 0 the estimate holds and is still subtracted.
 
 The run detector keeps a running mean r of the decisions, with 24 fractional
@@ -305,26 +320,57 @@ BLW estimator runs in its fast gear.
 Power policy
 ------------
 
-After ``SETTLE_DWELL`` symbols in TRACK, the tracking decimation applies and,
-while ``CTRL.PRUNE_EN`` is 1, the prune pass runs once per TRACK entry. It
-waits for a symbol with no tone cell in pull-in, no AGC step and no timing
-hold, then powers down every live non-cursor tap whose magnitude is below the
-threshold: FFE tap k when \|c_k\| < threshold in 2^-11, DFE tap k when
-2 · \|d_k\| < threshold. The first threshold is ``PRUNE_THR``. ``TAP_MASK``
-changes in the next cycle, and the timing hold starts. A pass that finds no tap
-ends the policy.
+After ``SETTLE_DWELL`` symbols in TRACK, while ``CTRL.PRUNE_EN`` is 1, the
+prune policy powers down the taps that the link does not need, in steps of
+rising threshold. It runs once per TRACK entry, and the update strobe stays at
+decimation 1 until it ends.
 
-A check window then counts ``PRUNE_WINDOW`` clean symbols. A symbol that is
-erased or guarded does not count, so a burst stretches the window instead of
-voiding it. A tone cell in pull-in, an AGC step or a timing hold voids the
-window, and it starts again from zero. At the end of the window, if the MSE is
-above its value before the pass plus ``PRUNE_GUARD.GUARD``, the taps of that
-pass are live again from the next symbol, and after ``PRUNE_BACKOFF`` symbols
-the pass is tried again with the threshold lowered by threshold >>
-``PRUNE_GUARD.STEP`` (the policy ends when that step is 0). A check that passes
-ends the policy until the next TRACK entry. Leaving TRACK or clearing
-``CTRL.PRUNE_EN`` makes every tap live again at once. A prune pass and an
-update of the same tap in one cycle: the prune wins.
+Thresholds are fractions of the cursor, applied by shift. For FFE tap k the
+magnitude \|c_k\| in 2^-11 is compared with a threshold derived from the
+cursor magnitude \|c_3\|, and for DFE tap k the magnitude \|d_k\| in 2^-10 is
+compared with one derived from the level A in 2^-10, the slicer amplitude of
+the cursor. With R standing for \|c_3\| or A, the first step uses
+R >> ``PRUNE_THR.START``, and after each step that passes, the threshold t
+becomes min(t + (t >> ``PRUNE_THR.STEP``), R >> ``PRUNE_THR.CEILING``), with R
+taken in the cycle of that decision. The policy ends after a passing step
+whose FFE threshold was already at R >> ``PRUNE_THR.CEILING``, or when a step
+finds no tap. The reset values give 1/128, 3/256, 9/512, 27/1,024 and 1/32 of
+the cursor.
+
+The policy first measures a reference, the mean of the ``mse`` port over
+2^``PRUNE_GUARD.AVERAGE`` counted symbols. A step then powers down, in one
+cycle, every live non-cursor tap below its threshold. ``TAP_MASK`` changes in
+the next cycle and the timing hold starts. The check window of the step
+follows in three parts, each of a count of counted symbols:
+
+==================  ==============================  ===============================
+Part                Length                          Equalizer
+==================  ==============================  ===============================
+re-adapt            ``PRUNE_WINDOW.READAPT``        acquisition gear, decimation 1
+settle              ``PRUNE_SETTLE.SETTLE``         tracking gear, decimation 1
+measure             2^``PRUNE_GUARD.AVERAGE``       tracking gear, decimation 1
+==================  ==============================  ===============================
+
+A part length of 0 acts as 1. At the end of the measure part the mean of the ``mse`` port over that part is
+compared with the reference plus ``PRUNE_GUARD.GUARD``. If it is not above,
+the step passes, the reference becomes the lower of the reference and that
+mean, and the next step starts at once with the raised threshold. If it is
+above, the step fails. Its taps are live again from the next symbol, the
+re-adapt and settle parts run once more so that the live taps give back what
+they took over, and the policy ends.
+
+A counted symbol is one that the decision broadcast marks valid, neither
+erased nor guarded, outside a pause. Erased and guarded symbols are left out
+of the means and the part extends by their count. A tone cell in pull-in (a
+handover puts the cell in pull-in in the next cycle), an AGC step or a timing
+hold pauses the policy. No step starts during a pause, and a window or
+reference measure in progress starts again from its first part once the pause
+ends.
+
+A pruned tap stays pruned until the policy is reset. Leaving TRACK (a retrain,
+which loads the preset, or signal loss) and clearing ``CTRL.PRUNE_EN`` make
+every tap live again at once and reset the policy. A prune step and an update
+of the same tap in one cycle: the prune wins.
 
 Equalizer and slicer
 --------------------
@@ -376,12 +422,13 @@ at tap 0 after reset, a preset load or a restart. Tap k is updated as
 where acc_k is a 26-bit accumulator in units of 2^-23, x is the sample that
 was on the conditioned sample stream 6 + k cycles before T (which is
 x(n + 3 - k) of the symbol n of the error), and MU is ``MU_FFE.ACQ`` or
-``MU_FFE.TRACK`` for the gear in T. The coefficient is the top 14 bits of the
+``MU_FFE.TRACK`` for the equalizer gear in T. The coefficient is the top 14 bits of the
 accumulator (truncated), and a load or a write clears the 12 bits below it. A
 clipped accumulator sets ``SAT_FLAGS`` bit 2.
 
-The update lands at the end of cycle T + 2, so the coefficient reads back and
-acts from T + 3. A preset load, an accepted tap write of any index (DFE taps
+The update lands at the end of cycle T + 2, the write cycle of every
+coefficient of the same strobe, so the coefficient reads back and acts from
+T + 3. A preset load, an accepted tap write of any index (DFE taps
 and the level also change the error), a restart, ``CTRL.FREEZE`` or the
 equalizer permission going low flushes the engine: an update is dropped if the
 flush comes in T + 1 or T + 2, and no error is taken for the 21 cycles after a
@@ -406,8 +453,8 @@ takes its turn even when a(n-k) is 0, which leaves it unchanged.
 
 Each DFE tap has a 24-bit accumulator D in s1.22. The tap is the top 12 bits
 of D (truncated). An update adds a(n-k) · floor(e · 2^(12 - MU)) in units of
-2^-22, where e is the error in units of 2^-10 and MU is ``MU_DFE.ACQ`` outside
-TRACK and ``MU_DFE.TRACK`` in TRACK. The sum saturates at -2^23 and 2^23 - 1.
+2^-22, where e is the error in units of 2^-10 and MU is ``MU_DFE.ACQ`` or
+``MU_DFE.TRACK`` for the equalizer gear in cycle t. The sum saturates at -2^23 and 2^23 - 1.
 
 The level adapts in cycle t when the broadcast is valid and usable, the level
 permission is high, a(n) is +1 or -1, and either the state is not TRACK or the
@@ -417,20 +464,27 @@ floor(a(n) · e · 2^(12 - MU)) with MU from ``MU_LEVEL`` by the same rule
 2^25 - 1, so an update never leaves A below 0.0625 (64 LSB). The level is the
 top 13 bits of L. A load or write may still set a smaller level.
 
-Both steps are per update and are not scaled by ``DECIM``. A clipped tap or
-level update, the floor included, sets ``SAT_FLAGS`` bit 5 one cycle later.
+Both steps are per update and are not scaled by ``DECIM``.
+
+The update of cycle t is computed and written in cycle t + 2, from the
+register values of that cycle, together with the FFE update of the same
+strobe. It is dropped if a preset load, a software tap write of any index, a
+restart or the permission going low comes in cycle t + 1 or t + 2, and a tap
+update is also dropped if its tap is pruned in t + 1 or t + 2. A clipped tap or
+level update, the floor included, sets ``SAT_FLAGS`` bit 5 one cycle after it
+is written.
 
 A preset load sets D = preset · 2^12 for every tap and L = preset · 2^12, and
-drops the update of that cycle. A software write sets the written tap or the
-level the same way and drops an update of the same register in that cycle. A
-restart sets L = 512 · 2^12 unless a load or a write to the level meets it.
+drops the update written in that cycle. A software write sets the written tap
+or the level the same way. A restart sets L = 512 · 2^12 unless a load or a
+write to the level meets it.
 
-An update in cycle t is in the registers from cycle t + 1. The slicer uses a
-new level for the decision made in cycle t + 1, new taps 1 and 2 from cycle
-t + 2, and new taps 3 to 10 from cycle t + 3. A decision made in cycle c is on
-the decision ports in cycle c + 2 and on the broadcast in cycle c + 3, so the
-updated level acts from symbol n + 4, taps 1 and 2 from symbol n + 5 and taps 3
-to 10 from symbol n + 6.
+An update is in the registers from cycle t + 3. The slicer uses a new level
+for the decision made in cycle t + 3, new taps 1 and 2 from cycle t + 4, and
+new taps 3 to 10 from cycle t + 5. A decision made in cycle c is on the
+decision ports in cycle c + 2 and on the broadcast in cycle c + 3, so the
+updated level acts from symbol n + 6, taps 1 and 2 from symbol n + 7 and taps
+3 to 10 from symbol n + 8.
 
 Timing recovery
 ---------------
@@ -469,7 +523,7 @@ codes, and while it is at the limit the frequency register does not integrate
 further in that direction, so a large initial error cannot wind the loop up.
 
 A timing hold of ``TR_HOLD.LENGTH`` symbols starts on every gear change,
-preset load and prune pass. During a hold the detector is ignored and the
+preset load and prune step. During a hold the detector is ignored and the
 frequency register keeps turning the phase. The loop runs in BLIND, TRAIN,
 TRACK and MANUAL while ``CTRL.TR_EN`` is 1, and holds phase, frequency and
 ``pi_code`` otherwise. A software restart keeps the phase and the frequency.
@@ -655,10 +709,10 @@ Offset  Name                   Access  Contents
 0x258   ALARM_DWELL            RW      [19:0] symbols
 0x25C   BLIND_TIMEOUT          RW      [19:0] symbols
 0x260   SETTLE_DWELL           RW      [19:0] symbols
-0x264   PRUNE_THR              RW      [12:0] prune threshold
-0x268   PRUNE_GUARD            RW      prune guard margin and threshold step
-0x26C   PRUNE_WINDOW           RW      [19:0] check window in symbols
-0x270   PRUNE_BACKOFF          RW      [19:0] retry back-off in symbols
+0x264   PRUNE_THR              RW      prune threshold fractions as shifts
+0x268   PRUNE_GUARD            RW      prune guard and MSE averaging
+0x26C   PRUNE_WINDOW           RW      [19:0] re-adapt part in symbols
+0x270   PRUNE_SETTLE           RW      [19:0] settle part in symbols
 0x274   PRESET_CLASS           RW      cable class selection
 0x278   ACTIVITY               RW      decision activity check
 0x280   AGC_TARGET             RW      [7:0] target mean magnitude in ADC codes
@@ -696,7 +750,7 @@ CTRL                  1       MANUAL           0        fixed taps: AGC leads to
 CTRL                  2       FREEZE           0        stops FFE, DFE and level updates
 CTRL                  3       ACQ_EN           1        tone acquisition scan enable
 CTRL                  4       RFI_EN           1        tone cells enable
-CTRL                  5       PRUNE_EN         1        prune pass enable
+CTRL                  5       PRUNE_EN         1        prune policy enable
 CTRL                  6       BLW_EN           1        BLW estimator enable
 CTRL                  7       TR_EN            1        timing loop enable
 CTRL                  8       AGC_EN           1        AGC enable, 0 holds ``pga_gain``
@@ -754,11 +808,13 @@ LOCK_DWELL            19:0    DWELL            8192
 ALARM_DWELL           19:0    DWELL            65536
 BLIND_TIMEOUT         19:0    TIMEOUT          49152
 SETTLE_DWELL          19:0    DWELL            32768
-PRUNE_THR             12:0    THRESHOLD        24       in FFE coefficient LSB (2^-11)
-PRUNE_GUARD           15:0    GUARD            262      MSE rise that fails a pass
-PRUNE_GUARD           19:16   STEP             1        threshold lowered by thr >> STEP
-PRUNE_WINDOW          19:0    WINDOW           65536
-PRUNE_BACKOFF         19:0    BACKOFF          131072
+PRUNE_THR             3:0     START            7        first threshold R >> START
+PRUNE_THR             11:8    CEILING          5        last threshold R >> CEILING
+PRUNE_THR             19:16   STEP             1        threshold raised by t >> STEP
+PRUNE_GUARD           15:0    GUARD            128      MSE rise that fails a step
+PRUNE_GUARD           19:16   AVERAGE          12       MSE mean over 2^AVERAGE symbols
+PRUNE_WINDOW          19:0    READAPT          16384    re-adapt part
+PRUNE_SETTLE          19:0    SETTLE           4096     settle part
 PRESET_CLASS          4:0     GAIN1            4        class boundaries on the gain code
 PRESET_CLASS          12:8    GAIN2            6
 PRESET_CLASS          20:16   GAIN3            7
@@ -858,7 +914,7 @@ Shadow capture and a coefficient update            capture takes the value befor
 Preset load and an update strobe                   load wins, the update and every update
                                                    still in flight are dropped
 Preset load and a software tap write               load wins, the write is lost
-Prune pass and an update of the same tap           prune wins
+Prune step and an update of the same tap           prune wins
 Tone handover and a cell release                   only a cell free at the start of the cycle
                                                    can take the handover
 Interrupt clear and a new event on the same bit    event wins, the bit stays set
