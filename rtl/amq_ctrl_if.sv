@@ -5,7 +5,8 @@ interface amq_ctrl_if;
 
   // sequencer to units
   state_e state;
-  gear_e gear;
+  gear_e gear;  // timing gear
+  gear_e eq_gear;  // FFE, DFE and level step sizes
   logic strobe;  // update strobe, one FFE and one DFE tap per strobe
   logic adapt_eq;  // FFE, DFE and level may adapt on this cycle's strobe
   logic adapt_level;  // level may adapt on this cycle
@@ -31,7 +32,7 @@ interface amq_ctrl_if;
   logic [CELLS-1:0] cell_pullin;  // rfi
 
   modport seq(
-      output state, output gear, output strobe, output adapt_eq, output adapt_level,
+      output state, output gear, output eq_gear, output strobe, output adapt_eq, output adapt_level,
       output preset_load, output preset_class, output live_mask, output tr_hold_start, output tr_run,
       output agc_run, output agc_track, output blw_run, output init, output cells_free,
       output dec_enable,
@@ -45,11 +46,11 @@ interface amq_ctrl_if;
       output blw_fast);
 
   modport ffe(
-      input state, input gear, input strobe, input adapt_eq, input preset_load,
+      input state, input gear, input eq_gear, input strobe, input adapt_eq, input preset_load,
       input preset_class, input live_mask, input init);
 
   modport dfe(
-      input state, input gear, input strobe, input adapt_eq, input adapt_level,
+      input state, input gear, input eq_gear, input strobe, input adapt_eq, input adapt_level,
       input preset_load, input preset_class, input live_mask, input init, input dec_enable,
       output burst);
 

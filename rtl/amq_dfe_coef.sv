@@ -14,9 +14,11 @@ module amq_dfe_coef
     input  logic                        write,
     input  logic      [TAP_INDEX_W-1:0] write_index,
     input  logic      [    LEVEL_W-1:0] write_data,
-    // adaptation, all aligned with the decision broadcast
+    // adaptation, requested with the decision broadcast and written two cycles later
     input  logic                        tap_request,
     input  logic                        level_request,
+    input  logic                        tap_permission,
+    input  logic                        level_permission,
     input  logic      [   DFE_TAPS-1:0] live,
     input  gear_e                       gear,
     input  logic      [    SHIFT_W-1:0] mu_dfe_acq,
@@ -59,17 +61,26 @@ module amq_dfe_coef
 
   logic signed [     TAP_ACC_W-1:0] tap_acc         [DFE_TAPS];
   logic        [      DFE_TAPS-1:0] write_hit;
+  logic                             squash;
   logic        [      DFE_TAPS-1:0] served;
   logic        [      DFE_TAPS-1:0] after_last;
   logic        [      DFE_TAPS-1:0] next_pool;
   logic        [      DFE_TAPS-1:0] tap_select;
   logic                             tap_issue;
+  symbol_t                          tap_symbol;
+  logic                             tap_carry;
+
+  logic                             tap_valid       [1:2];
+  logic        [      DFE_TAPS-1:0] tap_chosen      [1:2];
+  logic                             tap_negative    [1:2];
+  eq_t                              tap_error       [1:2];
+  logic        [       SHIFT_W-1:0] tap_shift       [1:2];
+  logic                             tap_keep;
+  logic                             tap_land;
   logic        [      DFE_TAPS-1:0] tap_update;
 
-  logic        [       SHIFT_W-1:0] tap_shift;
-  eq_t                              tap_error;
+  eq_t                              tap_error_used;
   logic signed [  TAP_SCALED_W-1:0] tap_scaled;
-  symbol_t                          tap_symbol;
   logic signed [     TAP_ACC_W-1:0] tap_selected;
   logic signed [     TAP_SUM_W-1:0] tap_sum;
   logic                             tap_clip;
@@ -78,9 +89,14 @@ module amq_dfe_coef
   logic        [   LEVEL_ACC_W-1:0] level_acc;
   logic                             level_write_hit;
   logic                             level_issue;
+  logic                             level_valid     [1:2];
+  logic                             level_negative  [1:2];
+  eq_t                              level_error_held[1:2];
+  logic        [       SHIFT_W-1:0] level_shift     [1:2];
+  logic                             level_keep;
+  logic                             level_land;
   logic                             level_update;
   logic                             level_enable;
-  logic        [       SHIFT_W-1:0] level_shift;
   logic signed [ LEVEL_ERROR_W-1:0] level_error;
   logic signed [LEVEL_SCALED_W-1:0] level_scaled;
   logic signed [   LEVEL_SUM_W-1:0] level_sum;
@@ -97,6 +113,9 @@ module amq_dfe_coef
 
   assign level_write_hit = write && (write_index == TAP_INDEX_W'(TAP_LEVEL));
 
+  // Drop updates in flight on the events that flush the FFE engine
+  assign squash = load || write || init;
+
   // Pick the lowest live tap above the last one served, wrapping to the lowest
   // live tap. The served mask holds the last tap and every tap below it.
   assign after_last = live & ~served;
@@ -111,26 +130,62 @@ module amq_dfe_coef
     else if (tap_issue) served <= tap_select | (tap_select - DFE_TAPS'(1));
   end
 
-  // Fetch the chosen tap and its decision. The decision reads zero between
-  // updates, so the shifting history does not flip the adder.
+  // Take the decision of the chosen tap. A zero decision leaves the tap as it
+  // is, so only a nonzero one is carried to the write cycle.
   always_comb begin
-    tap_selected = '0;
-    tap_symbol   = SYM_ZERO;
+    tap_symbol = SYM_ZERO;
     for (int k = 0; k < DFE_TAPS; k++) begin
-      if (tap_select[k]) tap_selected = tap_selected | tap_acc[k];
       if (tap_select[k] && tap_issue) tap_symbol = tap_symbol | past_symbol[k];
     end
   end
 
-  // Scale the error by the step of the gear. The error is held at zero between
-  // updates so that the shifter and the adder stay quiet.
-  assign tap_shift  = (gear == GEAR_TRACK) ? mu_dfe_track : mu_dfe_acq;
-  assign tap_error  = tap_issue ? error : '0;
-  assign tap_scaled = $signed({tap_error, FRACTION_W'(0)}) >>> tap_shift;
+  assign tap_carry = tap_issue && (tap_symbol != SYM_ZERO) && !squash;
+
+  // Carry the tap update two cycles, to the write cycle of the FFE engine
+  assign tap_keep = tap_valid[1] && tap_permission && !squash && ((tap_chosen[1] & live) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tap_valid[1] <= 1'b0;
+      tap_valid[2] <= 1'b0;
+    end else begin
+      if (tap_carry || tap_valid[1]) tap_valid[1] <= tap_carry;
+      if (tap_keep || tap_valid[2]) tap_valid[2] <= tap_keep;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tap_carry) begin
+      tap_chosen[1]   <= tap_select;
+      tap_negative[1] <= tap_symbol == SYM_NEG;
+      tap_error[1]    <= error;
+      tap_shift[1]    <= (gear == GEAR_TRACK) ? mu_dfe_track : mu_dfe_acq;
+    end
+    if (tap_keep) begin
+      tap_chosen[2]   <= tap_chosen[1];
+      tap_negative[2] <= tap_negative[1];
+      tap_error[2]    <= tap_error[1];
+      tap_shift[2]    <= tap_shift[1];
+    end
+  end
+
+  assign tap_land = tap_valid[2] && tap_permission && !squash && ((tap_chosen[2] & live) != '0);
+
+  // Fetch the chosen tap. The operands read zero between updates, so the
+  // shifter and the adder stay quiet.
+  always_comb begin
+    tap_selected = '0;
+    for (int k = 0; k < DFE_TAPS; k++) begin
+      if (tap_chosen[2][k] && tap_land) tap_selected = tap_selected | tap_acc[k];
+    end
+  end
+
+  assign tap_error_used = tap_land ? tap_error[2] : '0;
+  assign tap_scaled = $signed({tap_error_used, FRACTION_W'(0)}) >>> tap_shift[2];
 
   // Add or subtract by the decision, then saturate
   always_comb begin
-    if (tap_symbol == SYM_NEG) tap_sum = TAP_SUM_W'(tap_selected) - TAP_SUM_W'(tap_scaled);
+    if (tap_negative[2]) tap_sum = TAP_SUM_W'(tap_selected) - TAP_SUM_W'(tap_scaled);
     else tap_sum = TAP_SUM_W'(tap_selected) + TAP_SUM_W'(tap_scaled);
   end
 
@@ -142,12 +197,11 @@ module amq_dfe_coef
     else tap_result = TAP_ACC_W'(tap_sum);
   end
 
-  // A zero decision leaves the tap as it is, but the tap has had its turn
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_tap
     logic                        acc_enable;
     logic signed [TAP_ACC_W-1:0] acc_next;
 
-    assign tap_update[k] = tap_select[k] && (tap_symbol != SYM_ZERO) && !load && !write_hit[k];
+    assign tap_update[k] = tap_land && tap_chosen[2][k];
     assign acc_enable = load || write_hit[k] || tap_update[k];
 
     // Select by priority: load, then write, then update. A load or a write
@@ -167,17 +221,42 @@ module amq_dfe_coef
     assign coef[k] = tap_acc[k][TAP_ACC_W-1-:DFE_W];
   end
 
-  // Level step, a(n) e(n) = |y| - A on a +-1 decision
-  assign level_issue = level_request && (symbol != SYM_ZERO);
-  assign level_shift = (gear == GEAR_TRACK) ? mu_level_track : mu_level_acq;
+  // Carry the level update, a(n) e(n) = |y| - A on a +-1 decision, to the same write cycle
+  assign level_issue = level_request && (symbol != SYM_ZERO) && !squash;
+  assign level_keep = level_valid[1] && level_permission && !squash;
 
-  always_comb begin
-    if (!level_issue) level_error = '0;
-    else if (symbol == SYM_NEG) level_error = -LEVEL_ERROR_W'(error);
-    else level_error = LEVEL_ERROR_W'(error);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      level_valid[1] <= 1'b0;
+      level_valid[2] <= 1'b0;
+    end else begin
+      if (level_issue || level_valid[1]) level_valid[1] <= level_issue;
+      if (level_keep || level_valid[2]) level_valid[2] <= level_keep;
+    end
   end
 
-  assign level_scaled = $signed({level_error, FRACTION_W'(0)}) >>> level_shift;
+  always_ff @(posedge clk) begin
+    if (level_issue) begin
+      level_negative[1]   <= symbol == SYM_NEG;
+      level_error_held[1] <= error;
+      level_shift[1]      <= (gear == GEAR_TRACK) ? mu_level_track : mu_level_acq;
+    end
+    if (level_keep) begin
+      level_negative[2]   <= level_negative[1];
+      level_error_held[2] <= level_error_held[1];
+      level_shift[2]      <= level_shift[1];
+    end
+  end
+
+  assign level_land = level_valid[2] && level_permission && !squash;
+
+  always_comb begin
+    if (!level_land) level_error = '0;
+    else if (level_negative[2]) level_error = -LEVEL_ERROR_W'(level_error_held[2]);
+    else level_error = LEVEL_ERROR_W'(level_error_held[2]);
+  end
+
+  assign level_scaled = $signed({level_error, FRACTION_W'(0)}) >>> level_shift[2];
   assign level_sum = $signed({3'b000, level_acc}) + LEVEL_SUM_W'(level_scaled);
 
   // Saturate to U3.10 and keep the floor
@@ -191,7 +270,7 @@ module amq_dfe_coef
 
   // Select by priority: load, write, init, then update. A write that meets a
   // restart completes, so it ranks above init.
-  assign level_update = level_issue && !load && !level_write_hit && !init;
+  assign level_update = level_land;
   assign level_enable = load || level_write_hit || init || level_update;
 
   always_comb begin

@@ -86,7 +86,7 @@ module amq_ffe
       .error       (dec.error),
       .strobe      (ctrl.strobe),
       .adapt       (ctrl.adapt_eq),
-      .gear        (ctrl.gear),
+      .gear        (ctrl.eq_gear),
       .mu_acq      (regbus.cfg.mu_ffe_acq),
       .mu_track    (regbus.cfg.mu_ffe_track),
       .freeze      (regbus.cfg.freeze),

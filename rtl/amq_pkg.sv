@@ -77,6 +77,7 @@ package amq_pkg;
   // Counters and dwells
   localparam int DWELL_W = 20;
   localparam int SHIFT_W = 5;
+  localparam int PRUNE_SHIFT_W = 4;
 
   // Presets
   localparam int CLASSES = 4;
@@ -164,7 +165,7 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PRUNE_THR = 12'h264;
   localparam logic [APB_ADDR_W-1:0] REG_PRUNE_GUARD = 12'h268;
   localparam logic [APB_ADDR_W-1:0] REG_PRUNE_WINDOW = 12'h26C;
-  localparam logic [APB_ADDR_W-1:0] REG_PRUNE_BACKOFF = 12'h270;
+  localparam logic [APB_ADDR_W-1:0] REG_PRUNE_SETTLE = 12'h270;
   localparam logic [APB_ADDR_W-1:0] REG_PRESET_CLASS = 12'h274;
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVITY = 12'h278;
   localparam logic [APB_ADDR_W-1:0] REG_AGC_TARGET = 12'h280;
@@ -261,11 +262,13 @@ package amq_pkg;
     logic [DWELL_W-1:0] alarm_dwell;
     logic [DWELL_W-1:0] blind_timeout;
     logic [DWELL_W-1:0] settle_dwell;
-    logic [COEF_W-2:0] prune_thr;
+    logic [PRUNE_SHIFT_W-1:0] prune_start;
+    logic [PRUNE_SHIFT_W-1:0] prune_ceiling;
+    logic [PRUNE_SHIFT_W-1:0] prune_step;
     logic [MSE_W-1:0] prune_guard;
-    logic [3:0] prune_thr_step;
-    logic [DWELL_W-1:0] prune_window;
-    logic [DWELL_W-1:0] prune_backoff;
+    logic [PRUNE_SHIFT_W-1:0] prune_average;
+    logic [DWELL_W-1:0] prune_readapt;
+    logic [DWELL_W-1:0] prune_settle;
     logic [PGA_W-1:0] class_gain1;
     logic [PGA_W-1:0] class_gain2;
     logic [PGA_W-1:0] class_gain3;
@@ -347,11 +350,13 @@ package amq_pkg;
       alarm_dwell: 20'd65536,
       blind_timeout: 20'd49152,
       settle_dwell: 20'd32768,
-      prune_thr: 13'd24,
-      prune_guard: 16'd262,
-      prune_thr_step: 4'd1,
-      prune_window: 20'd65536,
-      prune_backoff: 20'd131072,
+      prune_start: 4'd7,
+      prune_ceiling: 4'd5,
+      prune_step: 4'd1,
+      prune_guard: 16'd128,
+      prune_average: 4'd12,
+      prune_readapt: 20'd16384,
+      prune_settle: 20'd4096,
       class_gain1: 5'd4,
       class_gain2: 5'd6,
       class_gain3: 5'd7,

@@ -392,29 +392,33 @@ module amq_regs_map
       end
 
       REG_PRUNE_THR: begin
-        read_word[12:0] = config_q.prune_thr;
+        read_word[3:0] = config_q.prune_start;
+        read_word[11:8] = config_q.prune_ceiling;
+        read_word[19:16] = config_q.prune_step;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
-        config_next.prune_thr = write_word[12:0];
+        config_next.prune_start = write_word[3:0];
+        config_next.prune_ceiling = write_word[11:8];
+        config_next.prune_step = write_word[19:16];
       end
 
       REG_PRUNE_GUARD: begin
         read_word[15:0] = config_q.prune_guard;
-        read_word[19:16] = config_q.prune_thr_step;
+        read_word[19:16] = config_q.prune_average;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.prune_guard = write_word[15:0];
-        config_next.prune_thr_step = write_word[19:16];
+        config_next.prune_average = write_word[19:16];
       end
 
       REG_PRUNE_WINDOW: begin
-        read_word[19:0] = config_q.prune_window;
+        read_word[19:0] = config_q.prune_readapt;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
-        config_next.prune_window = write_word[19:0];
+        config_next.prune_readapt = write_word[19:0];
       end
 
-      REG_PRUNE_BACKOFF: begin
-        read_word[19:0] = config_q.prune_backoff;
+      REG_PRUNE_SETTLE: begin
+        read_word[19:0] = config_q.prune_settle;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
-        config_next.prune_backoff = write_word[19:0];
+        config_next.prune_settle = write_word[19:0];
       end
 
       REG_PRESET_CLASS: begin

@@ -63,13 +63,16 @@ module amq_seq
   logic                    prune_enable;
   logic                    prune_start;
   logic                    prune_pass;
+  logic                    prune_readapt;
+  logic                    prune_done;
+  logic                    prune_running;
   tap_mask_t               live_mask;
 
   // The BLW gear and the rest of the broadcast are not needed here
   logic                    unused_inputs;
 
-  assign unused_inputs = ^{ctrl.blw_fast, dec.slicer_in, dec.error, dec.erase, dec.adapt_ok,
-                           dec.level, regbus.level};
+  assign unused_inputs = ^{ctrl.blw_fast, ctrl.burst, dec.slicer_in, dec.error, dec.erase,
+                           dec.level};
 
   // Count the outer decisions of the broadcast
   assign activity_clear = (state == ST_IDLE) || (state == ST_AGC);
@@ -237,11 +240,13 @@ module amq_seq
   assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) ||
       ((state == ST_TRACK) && !settled);
 
-  // Decimate the strobe in TRACK once settled, a decimation of 0 acts as 1
+  // Decimate the strobe in TRACK once settled and the prune policy has ended,
+  // a decimation of 0 acts as 1
+  assign prune_running = regbus.cfg.prune_en && !prune_done;
   assign decimation_count_plus = {1'b0, decimation_count} + 9'd1;
   assign decimation_wrap = decimation_count_plus >= {1'b0, regbus.cfg.decim};
   assign decimation_enable = restart_counters || ((state == ST_TRACK) && settled);
-  assign strobe = (state != ST_TRACK) || !settled || (decimation_count == '0);
+  assign strobe = (state != ST_TRACK) || !settled || prune_running || (decimation_count == '0);
 
   assign retrain_pulse = leave_track && (state_next == ST_BLIND);
 
@@ -323,31 +328,37 @@ module amq_seq
     end
   end
 
-  // Prune once per TRACK entry after the settle dwell. Leaving TRACK or
+  // Prune in steps once per TRACK entry after the settle dwell. Leaving TRACK or
   // clearing PRUNE_EN brings every tap back.
   assign prune_enable = (state_next == ST_TRACK) && regbus.cfg.prune_en;
   assign prune_start  = (state == ST_TRACK) && settled;
 
   amq_seq_prune u_prune (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .enable        (prune_enable),
-      .start         (prune_start),
-      .ffe_coef      (regbus.ffe_coef),
-      .dfe_coef      (regbus.dfe_coef),
-      .mse           (regbus.mse),
-      .threshold     (regbus.cfg.prune_thr),
-      .threshold_step(regbus.cfg.prune_thr_step),
-      .guard         (regbus.cfg.prune_guard),
-      .window        (regbus.cfg.prune_window),
-      .backoff       (regbus.cfg.prune_backoff),
-      .hold_length   (regbus.cfg.tr_hold_len),
-      .hold_start    (ctrl.tr_hold_start),
-      .cell_pullin   (|ctrl.cell_pullin),
-      .agc_step      (ctrl.agc_step),
-      .burst         (ctrl.burst),
-      .live_mask     (live_mask),
-      .pass          (prune_pass)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (prune_enable),
+      .start          (prune_start),
+      .ffe_coef       (regbus.ffe_coef),
+      .dfe_coef       (regbus.dfe_coef),
+      .level          (regbus.level),
+      .mse            (regbus.mse),
+      .symbol_valid   (dec.valid),
+      .symbol_adapt_ok(dec.adapt_ok),
+      .start_shift    (regbus.cfg.prune_start),
+      .ceiling_shift  (regbus.cfg.prune_ceiling),
+      .step_shift     (regbus.cfg.prune_step),
+      .guard          (regbus.cfg.prune_guard),
+      .average_shift  (regbus.cfg.prune_average),
+      .readapt_length (regbus.cfg.prune_readapt),
+      .settle_length  (regbus.cfg.prune_settle),
+      .hold_length    (regbus.cfg.tr_hold_len),
+      .hold_start     (ctrl.tr_hold_start),
+      .cell_pullin    (|ctrl.cell_pullin),
+      .agc_step       (ctrl.agc_step),
+      .live_mask      (live_mask),
+      .pass           (prune_pass),
+      .readapt        (prune_readapt),
+      .done           (prune_done)
   );
 
   // Equalizer adaptation permission
@@ -358,6 +369,7 @@ module amq_seq
   // Control bus
   assign ctrl.state = state;
   assign ctrl.gear = (state == ST_TRACK) ? GEAR_TRACK : GEAR_ACQ;
+  assign ctrl.eq_gear = ((state == ST_TRACK) && !prune_readapt) ? GEAR_TRACK : GEAR_ACQ;
   assign ctrl.strobe = strobe;
   assign ctrl.adapt_eq = adapt_allowed;
   assign ctrl.adapt_level = adapt_allowed;

@@ -49,7 +49,7 @@
 #define AMQ_REG_PRUNE_THR                            0x264u
 #define AMQ_REG_PRUNE_GUARD                          0x268u
 #define AMQ_REG_PRUNE_WINDOW                         0x26Cu
-#define AMQ_REG_PRUNE_BACKOFF                        0x270u
+#define AMQ_REG_PRUNE_SETTLE                         0x270u
 #define AMQ_REG_PRESET_CLASS                         0x274u
 #define AMQ_REG_ACTIVITY                             0x278u
 #define AMQ_REG_AGC_TARGET                           0x280u
@@ -422,26 +422,30 @@
 #define AMQ_SETTLE_DWELL_RESET                       0x00008000u
 
 /* PRUNE_THR (RW) */
-#define AMQ_PRUNE_THR_THRESHOLD_SHIFT                0u
-#define AMQ_PRUNE_THR_THRESHOLD_MASK                 0x00001FFFu
-#define AMQ_PRUNE_THR_RESET                          0x00000018u
+#define AMQ_PRUNE_THR_START_SHIFT                    0u
+#define AMQ_PRUNE_THR_START_MASK                     0x0000000Fu
+#define AMQ_PRUNE_THR_CEILING_SHIFT                  8u
+#define AMQ_PRUNE_THR_CEILING_MASK                   0x00000F00u
+#define AMQ_PRUNE_THR_STEP_SHIFT                     16u
+#define AMQ_PRUNE_THR_STEP_MASK                      0x000F0000u
+#define AMQ_PRUNE_THR_RESET                          0x00010507u
 
 /* PRUNE_GUARD (RW) */
 #define AMQ_PRUNE_GUARD_GUARD_SHIFT                  0u
 #define AMQ_PRUNE_GUARD_GUARD_MASK                   0x0000FFFFu
-#define AMQ_PRUNE_GUARD_STEP_SHIFT                   16u
-#define AMQ_PRUNE_GUARD_STEP_MASK                    0x000F0000u
-#define AMQ_PRUNE_GUARD_RESET                        0x00010106u
+#define AMQ_PRUNE_GUARD_AVERAGE_SHIFT                16u
+#define AMQ_PRUNE_GUARD_AVERAGE_MASK                 0x000F0000u
+#define AMQ_PRUNE_GUARD_RESET                        0x000C0080u
 
 /* PRUNE_WINDOW (RW) */
-#define AMQ_PRUNE_WINDOW_WINDOW_SHIFT                0u
-#define AMQ_PRUNE_WINDOW_WINDOW_MASK                 0x000FFFFFu
-#define AMQ_PRUNE_WINDOW_RESET                       0x00010000u
+#define AMQ_PRUNE_WINDOW_READAPT_SHIFT               0u
+#define AMQ_PRUNE_WINDOW_READAPT_MASK                0x000FFFFFu
+#define AMQ_PRUNE_WINDOW_RESET                       0x00004000u
 
-/* PRUNE_BACKOFF (RW) */
-#define AMQ_PRUNE_BACKOFF_BACKOFF_SHIFT              0u
-#define AMQ_PRUNE_BACKOFF_BACKOFF_MASK               0x000FFFFFu
-#define AMQ_PRUNE_BACKOFF_RESET                      0x00020000u
+/* PRUNE_SETTLE (RW) */
+#define AMQ_PRUNE_SETTLE_SETTLE_SHIFT                0u
+#define AMQ_PRUNE_SETTLE_SETTLE_MASK                 0x000FFFFFu
+#define AMQ_PRUNE_SETTLE_RESET                       0x00001000u
 
 /* PRESET_CLASS (RW) */
 #define AMQ_PRESET_CLASS_GAIN1_SHIFT                 0u

@@ -48,6 +48,19 @@ module amq_dfe_checker
   logic    [DFE_TAPS-1:0]            step_down;
   logic    [DFE_TAPS-1:0][DFE_W-1:0] coef_packed;
 
+  // Requests of two cycles back, which write in this cycle
+  logic                              tap_asked;
+  logic    [         1:2]            tap_asked_past;
+  logic    [DFE_TAPS-1:0]            step_down_past  [1:2];
+  logic    [DFE_TAPS-1:0]            nonzero_past    [1:2];
+  logic    [DFE_TAPS-1:0]            live_past;
+  logic    [         1:2]            level_used_past;
+  logic                              squash;
+  logic                              squash_past;
+  logic                              adapt_eq_past;
+  logic                              adapt_level_past;
+  logic                              level_lands;
+
   // Count cycles since reset, saturating
   always_ff @(posedge clk) begin
     if (!rst_n) age <= '0;
@@ -73,6 +86,25 @@ module amq_dfe_checker
 
   assign level_used = bcast_valid && bcast_adapt_ok && adapt_level &&
       (state != ST_TRACK || strobe) && bcast_symbol != SYM_ZERO;
+
+  // Carry each request to its write cycle
+  assign tap_asked = strobe && adapt_eq && bcast_valid && bcast_adapt_ok;
+  assign squash = preset_load || tap_write || init;
+
+  always_ff @(posedge clk) begin
+    tap_asked_past   <= {tap_asked, tap_asked_past[1]};
+    level_used_past  <= {level_used, level_used_past[1]};
+    step_down_past   <= '{step_down, step_down_past[1]};
+    for (int k = 0; k < DFE_TAPS; k++) nonzero_past[1][k] <= past_symbol[k] != SYM_ZERO;
+    nonzero_past[2]  <= nonzero_past[1];
+    live_past        <= live_dfe;
+    squash_past      <= squash;
+    adapt_eq_past    <= adapt_eq;
+    adapt_level_past <= adapt_level;
+  end
+
+  assign level_lands = level_used_past[2] && !squash && !squash_past && adapt_level &&
+      adapt_level_past;
 
   // Recompute the slicer and the error from the broadcast
   always_comb begin
@@ -171,16 +203,19 @@ module amq_dfe_checker
     )));
   end
 
-  // Adaptation: one live tap per qualified strobe, never against a load
+  // Adaptation: one live tap per qualified strobe, written two cycles later
+  // unless a load, a write, a restart or a permission drop comes in between
   a_update_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tap_update));
 
   a_update_gated :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tap_update != '0 |-> strobe && adapt_eq && bcast_valid && bcast_adapt_ok && !preset_load);
+      tap_update != '0 |-> tap_asked_past[2] && !squash && !squash_past && adapt_eq &&
+      adapt_eq_past);
 
   a_update_live :
-  assert property (@(posedge clk) disable iff (!rst_n) (tap_update & ~live_dfe) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tap_update & ~(live_dfe & live_past)) == '0);
 
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_adapt
     a_tap_steady :
@@ -192,14 +227,14 @@ module amq_dfe_checker
 
     // The step has the sign of a(n-k) e(n), and truncation may hide a small one
     a_update_down :
-    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && step_down[k] |=> $signed(
+    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && step_down_past[2][k] |=> $signed(
         coef_packed[k]
     ) <= $signed(
         $past(coef_packed[k])
     ));
 
     a_update_up :
-    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && !step_down[k] |=> $signed(
+    assert property (@(posedge clk) disable iff (!rst_n) tap_update[k] && !step_down_past[2][k] |=> $signed(
         coef_packed[k]
     ) >= $signed(
         $past(coef_packed[k])
@@ -207,20 +242,19 @@ module amq_dfe_checker
 
     a_update_symbol :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tap_update[k] |-> past_symbol[k] != SYM_ZERO);
+        tap_update[k] |-> nonzero_past[2][k]);
   end
 
   a_level_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL)) && !init &&
-      !level_used |=> $stable(
+      !level_used_past[2] |=> $stable(
       level
   ));
 
   a_level_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-      level_used && !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL)) &&
-      !init |=> level >= LEVEL_FLOOR);
+      level_lands |=> level >= LEVEL_FLOOR);
 
   a_level_preset :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -42,8 +42,12 @@ module amq_seq_checker
     input logic                    agc_step,
     input logic                    burst,
     input logic      [       15:0] hold_length,
-    input logic      [DWELL_W-1:0] prune_window,
-    input mse_t                    prune_guard
+    input logic      [DWELL_W-1:0] prune_readapt,
+    input logic      [DWELL_W-1:0] prune_settle,
+    input logic      [        3:0] prune_average,
+    input mse_t                    prune_guard,
+    input logic      [       30:0] reference_sum,
+    input gear_e                   eq_gear
 );
 
   function automatic logic legal_transition(state_e from, state_e to);
@@ -83,10 +87,13 @@ module amq_seq_checker
   logic      [     15:0] hold_count;
   logic                  window_void;
   logic                  window_clean;
-  logic      [DWELL_W:0] clean_count;
-  logic      [DWELL_W:0] clean_count_plus;
-  logic      [DWELL_W:0] window_limit;
-  logic      [  MSE_W:0] pass_limit;
+  logic      [DWELL_W+1:0] clean_count;
+  logic      [DWELL_W+1:0] clean_count_plus;
+  logic      [DWELL_W+1:0] settle_end;
+  logic      [DWELL_W+1:0] window_limit;
+  logic      [       30:0] measure_sum;
+  logic      [       30:0] measure_total;
+  logic      [       31:0] measure_limit;
   tap_mask_t             pruned_taps;
   tap_mask_t             taps_back;
   logic                  stays_in_policy;
@@ -128,24 +135,29 @@ module amq_seq_checker
 
   assign window_void = (|cell_pullin) || agc_step || tr_hold_start || (hold_count != '0);
   assign window_clean = !window_void && !burst;
-  assign clean_count_plus = clean_count + (DWELL_W + 1)'(1);
-  assign window_limit = (prune_window == '0) ? (DWELL_W + 1)'(1) : {1'b0, prune_window};
+  assign clean_count_plus = clean_count + (DWELL_W + 2)'(1);
+  assign settle_end = ((prune_readapt == '0) ? (DWELL_W + 2)'(1) : (DWELL_W + 2)'(prune_readapt)) +
+      ((prune_settle == '0) ? (DWELL_W + 2)'(1) : (DWELL_W + 2)'(prune_settle));
+  assign window_limit = settle_end + ((DWELL_W + 2)'(1) << prune_average);
 
   always_ff @(posedge clk) begin
     if (!rst_n || prune_pass || window_void) clean_count <= '0;
-    else if (window_clean && !clean_count_plus[DWELL_W]) clean_count <= clean_count_plus;
+    else if (window_clean && !clean_count_plus[DWELL_W+1]) clean_count <= clean_count_plus;
   end
 
-  // Record the taps and the MSE limit of each pass
+  // Sum the MSE over the clean symbols after the settle part
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pruned_taps <= '0;
-      pass_limit  <= '0;
-    end else if (prune_pass) begin
-      pass_limit <= {1'b0, mse} + {1'b0, prune_guard};
-    end else if (previous_prune_pass) begin
-      pruned_taps <= previous_live_mask & ~live_mask;
-    end
+    if (!rst_n || prune_pass || window_void || check_end) measure_sum <= '0;
+    else if (window_clean && (clean_count >= settle_end)) measure_sum <= measure_sum + 31'(mse);
+  end
+
+  assign measure_total = measure_sum + 31'(mse);
+  assign measure_limit = 32'(reference_sum) + (32'(prune_guard) << prune_average);
+
+  // Record the taps of each step
+  always_ff @(posedge clk) begin
+    if (!rst_n) pruned_taps <= '0;
+    else if (previous_prune_pass) pruned_taps <= previous_live_mask & ~live_mask;
   end
 
   assign taps_back = live_mask & ~previous_live_mask;
@@ -240,14 +252,18 @@ module amq_seq_checker
   a_cursor_live :
   assert property (@(posedge clk) disable iff (!rst_n) live_mask[FFE_CURSOR]);
 
-  // A check decides only after a full window of clean symbols, none of them void
+  // A check decides after exactly the three parts of clean symbols, none of them void
   a_check_full_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_end |-> window_clean && (clean_count_plus >= window_limit));
+    check_end |-> window_clean && (clean_count_plus == window_limit));
 
   a_check_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-    check_end |-> check_fail == ({1'b0, mse} > pass_limit));
+    check_end |-> check_fail == (32'(measure_total) > measure_limit));
+
+  // Equalizer steps of the acquisition gear outside TRACK
+  a_eq_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) state != ST_TRACK |-> eq_gear == GEAR_ACQ);
 
   // Taps come back inside TRACK only on a failed check, and exactly those of the pass
   a_restore_on_fail :
@@ -300,6 +316,10 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .agc_step         (ctrl.agc_step),
     .burst            (ctrl.burst),
     .hold_length      (regbus.cfg.tr_hold_len),
-    .prune_window     (regbus.cfg.prune_window),
-    .prune_guard      (regbus.cfg.prune_guard)
+    .prune_readapt    (regbus.cfg.prune_readapt),
+    .prune_settle     (regbus.cfg.prune_settle),
+    .prune_average    (regbus.cfg.prune_average),
+    .prune_guard      (regbus.cfg.prune_guard),
+    .reference_sum    (u_prune.reference_sum),
+    .eq_gear          (ctrl.eq_gear)
 );

@@ -64,6 +64,7 @@ module amq_ffe_formal
   assign dec.level         = '0;
   assign ctrl.state        = state;
   assign ctrl.gear         = gear;
+  assign ctrl.eq_gear      = gear;
   assign ctrl.strobe       = strobe;
   assign ctrl.adapt_eq     = adapt_eq;
   assign ctrl.preset_load  = preset_load;

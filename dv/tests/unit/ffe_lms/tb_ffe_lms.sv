@@ -170,6 +170,7 @@ module tb_ffe_lms;
     regbus.tap_data = TAP_DATA_W'(drive_write_data);
     ctrl.state = drive_adapt ? ST_TRAIN : ST_MANUAL;
     ctrl.gear = drive_gear;
+    ctrl.eq_gear = drive_gear;
     ctrl.strobe = drive_strobe;
     ctrl.adapt_eq = drive_adapt;
     ctrl.adapt_level = drive_adapt;
