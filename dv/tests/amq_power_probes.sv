@@ -14,6 +14,7 @@ module amq_power_probe
     input logic                     level_update,
     input logic                     blw_update,
     input logic                     prune_pass,
+    input logic                     policy_done,
     input logic                     check_end,
     input logic                     check_fail,
     input logic      [   CELLS-1:0] cell_pullin,
@@ -41,6 +42,7 @@ module amq_power_probe
     sample.level_update = level_update;
     sample.blw_update = blw_update;
     sample.prune_pass = prune_pass;
+    sample.policy_done = policy_done;
     sample.check_end = check_end;
     sample.check_fail = check_fail;
     sample.cell_pullin = cell_pullin;
@@ -71,6 +73,7 @@ bind amq_eq amq_power_probe u_power_probe (
     .level_update(u_dfe.u_coef.level_update),
     .blw_update  (u_fe.u_blw.update),
     .prune_pass  (u_seq.prune_pass),
+    .policy_done (u_seq.prune_done),
     .check_end   (u_seq.u_prune.check_end),
     .check_fail  (u_seq.u_prune.check_fail),
     .cell_pullin (u_seq.ctrl.cell_pullin),

@@ -31,7 +31,7 @@ package amq_tests_power_pkg;
   // Shortened policy for the window tests, and a threshold that suits the gain code at which
   // the AGC settles on the 10 m cable
   localparam int QUICK_SETTLE = 8_192;
-  localparam int QUICK_THRESHOLD = 48;
+  localparam int QUICK_THRESHOLD = 32'h0001_0506;
 
   // Line and interference
   localparam real BIN_HZ = 125.0e6 / 128.0;
@@ -54,6 +54,7 @@ package amq_tests_power_pkg;
     logic level_update;
     logic blw_update;
     logic prune_pass;
+    logic policy_done;
     logic check_end;
     logic check_fail;
     logic [CELLS-1:0] cell_pullin;
@@ -330,7 +331,7 @@ package amq_tests_power_pkg;
       write_ok(env, REG_PRESET_CLASS, CLASS_FORCED_0);
       write_ok(env, REG_SETTLE_DWELL, QUICK_SETTLE);
       write_ok(env, REG_PRUNE_WINDOW, window);
-      write_ok(env, REG_PRUNE_BACKOFF, backoff);
+      write_ok(env, REG_PRUNE_SETTLE, backoff);
       write_ok(env, REG_PRUNE_THR, threshold);
       env.note($sformatf(
                "class 0 forced, settle %0d, window %0d, back-off %0d, threshold %0d",
@@ -777,7 +778,7 @@ package amq_tests_power_pkg;
     // Exact latency before a prune pass, after it, after a failed check and after a passing one
     static task latency_prune(amq_env env);
       localparam int WINDOW = 8_192;
-      localparam int AGGRESSIVE = 64;
+      localparam int AGGRESSIVE = 32'h0001_0303;
       amq_monitor monitor;
       amq_mmse_file solution;
       bit locked;
@@ -1510,7 +1511,7 @@ package amq_tests_power_pkg;
       model_write(env, regs, REG_ALARM_DWELL, 8192, 4'hF);
       model_write(env, regs, REG_SETTLE_DWELL, QUICK_SETTLE, 4'hF);
       model_write(env, regs, REG_PRUNE_WINDOW, 16_384, 4'hF);
-      model_write(env, regs, REG_PRUNE_BACKOFF, 16_384, 4'hF);
+      model_write(env, regs, REG_PRUNE_SETTLE, 16_384, 4'hF);
       model_write(env, regs, REG_IRQ_ENABLE, IRQ_ALL, 4'hF);
       wait_track(env, ready);
       if (!ready) return;
