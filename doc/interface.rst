@@ -330,11 +330,12 @@ magnitude \|c_k\| in 2^-11 is compared with a threshold derived from the
 cursor magnitude \|c_3\|, and for DFE tap k the magnitude \|d_k\| in 2^-10 is
 compared with one derived from the level A in 2^-10, the slicer amplitude of
 the cursor. With R standing for \|c_3\| or A, the first step uses
-R >> ``PRUNE_THR.START``, and after each step that passes, the threshold t
-becomes min(t + (t >> ``PRUNE_THR.STEP``), R >> ``PRUNE_THR.CEILING``), with R
-taken in the cycle of that decision. The policy ends after a passing step
-whose FFE threshold was already at R >> ``PRUNE_THR.CEILING``, or when a step
-finds no tap. The reset values give 1/128, 3/256, 9/512, 27/1,024 and 1/32 of
+R >> ``PRUNE_THR.START`` with R taken in the cycle in which the policy starts.
+After each step that passes, the threshold t becomes
+min(t + (t >> ``PRUNE_THR.STEP``), R >> ``PRUNE_THR.CEILING``), with R taken
+in the cycle of that decision. The policy ends after a passing step whose FFE
+threshold was at or above R >> ``PRUNE_THR.CEILING``, or when a step finds no
+tap. The reset values give 1/128, 3/256, 9/512, 27/1,024 and 1/32 of
 the cursor.
 
 The policy first measures a reference, the mean of the ``mse`` port over
