@@ -13,6 +13,7 @@ module amq_power_probe
     input logic      [DFE_TAPS-1:0] dfe_update,
     input logic                     level_update,
     input logic                     blw_update,
+    input logic      [   CELLS-1:0] weight_update,
     input logic                     prune_pass,
     input logic                     policy_done,
     input logic                     check_end,
@@ -41,6 +42,7 @@ module amq_power_probe
     sample.dfe_update = dfe_update;
     sample.level_update = level_update;
     sample.blw_update = blw_update;
+    sample.weight_update = weight_update;
     sample.prune_pass = prune_pass;
     sample.policy_done = policy_done;
     sample.check_end = check_end;
@@ -72,6 +74,10 @@ bind amq_eq amq_power_probe u_power_probe (
     .dfe_update  (u_dfe.u_coef.tap_update),
     .level_update(u_dfe.u_coef.level_update),
     .blw_update  (u_fe.u_blw.update),
+    .weight_update({
+      u_rfi.g_cell[1].u_cell.gradient_valid && u_rfi.g_cell[1].u_cell.running,
+      u_rfi.g_cell[0].u_cell.gradient_valid && u_rfi.g_cell[0].u_cell.running
+    }),
     .prune_pass  (u_seq.prune_pass),
     .policy_done (u_seq.prune_done),
     .check_end   (u_seq.u_prune.check_end),

@@ -53,6 +53,7 @@ package amq_tests_power_pkg;
     logic [DFE_TAPS-1:0] dfe_update;
     logic level_update;
     logic blw_update;
+    logic [CELLS-1:0] weight_update;
     logic prune_pass;
     logic policy_done;
     logic check_end;
