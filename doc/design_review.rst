@@ -116,7 +116,7 @@ is in the known-issues list of the README.
      - medium
      - A failed prune step restores only its own taps while the live taps keep what they took over from them. On 100 m the restored link's excess MSE is about 15 times that of the failed step, which breaks the accuracy target and can trip a retrain that repeats the same step.
      - After a failed step the re-adapt and settle parts of the window run once more with the restored taps, and then the policy ends.
-     - ``top/power_fail_restore_10m``, ``top/power_fail_restore_100m``
+     - ``top/power_failed_step_10m``, ``top/power_failed_step_100m``
    * - S6
      - medium
      - The FFE engine writes two cycles after the error while the DFE, level and slow BLW write in the cycle of the error, so one strobe enables coefficient registers in two cycles and the cycles with any enable come to 0.109 per cycle against the limit of 1/16.
