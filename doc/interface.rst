@@ -218,9 +218,11 @@ symbols is longer than the longest run of one level.
 
 The update strobe marks the symbols on which coefficients may update. It comes
 on every symbol outside TRACK, during the first ``SETTLE_DWELL`` symbols of
-TRACK and while the prune policy runs. After that it comes on the first symbol
-and then on one symbol in ``DECIM.DECIM`` (a value of 0 acts as 1). With
-``CTRL.PRUNE_EN`` at 0 the decimation applies from the end of the settle dwell.
+TRACK and while the prune policy runs. After that it comes on one symbol in
+``DECIM.DECIM`` (a value of 0 acts as 1): the symbols after the settle dwell
+are counted from 0, and the strobe comes on those whose count is a multiple of
+``DECIM.DECIM``. With ``CTRL.PRUNE_EN`` at 0 the decimation applies from the
+end of the settle dwell.
 
 Every coefficient write that a strobe causes lands in one clock cycle. If the
 decision broadcast brings the strobe symbol in cycle T, the FFE tap, the DFE
