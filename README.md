@@ -119,6 +119,7 @@ not fail `make ci`, and below.
 | `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early` | A dead cable with two tones reaches TRACK: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
+| MSE after the prune policy on 10 m | The policy measures its reference and its checks at decimation 1. Once the decimation applies, the slow BLW gear updates one symbol in 16 and follows the transformer droop less closely, so the 10 m MSE is 2 to 4 dB worse than during the policy (about 0.5 dB on 100 m), with no tap pruned as well as with the policy's taps. A failed step's restore brings the MSE back to within the guard at the end of the policy, but not against the decimated MSE afterwards. |
 | Update rate counted by cycle | The FFE, DFE and level writes of a strobe land in one cycle. The slow BLW write still lands two cycles earlier, and the fast BLW gear runs during reported runs in TRACK, so the cycles with any coefficient enable come to 0.113 to 0.119 per cycle on 10 m. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
 | Timing loop clipping | The integral and proportional steps are clipped before they are added, so from the opposite bound a large step lands short of the bound that saturating the sum would give. It shows only with KI at about 6 or less, not with the reset gains. Found by `top/tr_integral_clip`. |
