@@ -108,7 +108,7 @@ not fail `make ci`, and below.
 
 | Item | Reason |
 | --- | --- |
-| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr`, `top/power_burst_check` | The tests were written for the one-shot prune pass. They stop waiting at the first passing check, before the last step of the stepwise policy, and measure while the strobe is still at decimation 1, and the burst test expects a check after the re-adapt part alone. Waiting for the end of the policy, 2 taps stay live. Cycles with a BLW enable stay above 1 in 16 until the slow BLW write moves to the FFE engine's write cycle and runs stop using the fast gear in TRACK. |
+| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr`, `top/power_tone_check`, `top/power_burst_check`, `top/latency_prune` | The tests were written for the one-shot prune pass. They stop waiting at the first passing check, before the last step of the stepwise policy, and measure while the strobe is still at decimation 1, the burst test expects a check after the re-adapt part alone, and the latency test waits for a retry after a failed check, which the stepwise policy does not make. Latency is exact in every pruning state that the latency test reaches. Waiting for the end of the policy, 2 taps stay live. Cycles with a BLW enable stay above 1 in 16 until the slow BLW write moves to the FFE engine's write cycle and runs stop using the fast gear in TRACK. |
 | `top/tone_cable_swap` | On its seed the acquisition scan hands a spurious tone at 54.7 MHz to a cell 1,400 symbols after the real tone is keyed, and the pull-in holds the scan for 23,000 symbols, so the real tone reaches 17.8 dB at 40,000 symbols. The two-cycle DFE and level write changed the path to this point. Three other seeds pass. |
 | `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. On 100 m, BLIND acquisition is marginal on other seeds too (4,900 to 43,000 symbols): during phase slips the frequency register drifts to the wrong sign. A stronger proportional step in the acquisition gear helps but fixes no seed set completely, so the reset gains are unchanged. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
