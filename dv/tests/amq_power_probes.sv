@@ -13,7 +13,9 @@ module amq_power_probe
     input logic      [DFE_TAPS-1:0] dfe_update,
     input logic                     level_update,
     input logic                     blw_update,
+    input logic      [   CELLS-1:0] weight_update,
     input logic                     prune_pass,
+    input logic                     policy_done,
     input logic                     check_end,
     input logic                     check_fail,
     input logic      [   CELLS-1:0] cell_pullin,
@@ -40,7 +42,9 @@ module amq_power_probe
     sample.dfe_update = dfe_update;
     sample.level_update = level_update;
     sample.blw_update = blw_update;
+    sample.weight_update = weight_update;
     sample.prune_pass = prune_pass;
+    sample.policy_done = policy_done;
     sample.check_end = check_end;
     sample.check_fail = check_fail;
     sample.cell_pullin = cell_pullin;
@@ -70,7 +74,12 @@ bind amq_eq amq_power_probe u_power_probe (
     .dfe_update  (u_dfe.u_coef.tap_update),
     .level_update(u_dfe.u_coef.level_update),
     .blw_update  (u_fe.u_blw.update),
+    .weight_update({
+      u_rfi.g_cell[1].u_cell.gradient_valid && u_rfi.g_cell[1].u_cell.running,
+      u_rfi.g_cell[0].u_cell.gradient_valid && u_rfi.g_cell[0].u_cell.running
+    }),
     .prune_pass  (u_seq.prune_pass),
+    .policy_done (u_seq.prune_done),
     .check_end   (u_seq.u_prune.check_end),
     .check_fail  (u_seq.u_prune.check_fail),
     .cell_pullin (u_seq.ctrl.cell_pullin),
