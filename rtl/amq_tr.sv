@@ -35,6 +35,7 @@ module amq_tr
   logic        [       15:0] hold_count;
   logic                      hold;
   logic                      ignore;
+  logic                      integrate;
   logic                      beta_write;
   logic                      beta_enable;
   logic        [ BETA_W-1:0] beta_next;
@@ -74,6 +75,11 @@ module amq_tr
   // Drop the detector in a hold and while the front end flags a long run. A run
   // of one level leaves z at zero but the bias term at beta x a on every symbol.
   assign ignore = hold || ctrl.run_active;
+
+  // Keep the frequency in BLIND, where wrong decisions make the phase slip and
+  // an integrator would follow the slips. The proportional path carries the
+  // offset as a phase lag until TRAIN.
+  assign integrate = ctrl.state != ST_BLIND;
 
   // Load beta from the preset or a software write, preset first
   assign beta_write = regbus.tap_write && (regbus.tap_index == TAP_INDEX_W'(TAP_BETA));
@@ -115,6 +121,7 @@ module amq_tr
       .rst_n    (rst_n),
       .enable   (running),
       .ignore   (ignore),
+      .integrate(integrate),
       .z        (z),
       .z_valid  (z_valid),
       .kp       (kp),

@@ -14,6 +14,7 @@ module amq_tr_loop
     input  logic                      rst_n,
     input  logic                      enable,
     input  logic                      ignore,
+    input  logic                      integrate,
     input  logic signed [    Z_W-1:0] z,
     input  logic                      z_valid,
     input  logic        [SHIFT_W-1:0] kp,
@@ -158,7 +159,7 @@ module amq_tr_loop
   assign freq_high = freq_sum > FREQ_SUM_MAX;
   assign freq_low = freq_sum < FREQ_SUM_MIN;
   assign freq_stall = (lead_high && !i_increment[I_INC_W-1]) || (lead_low && i_increment[I_INC_W-1]);
-  assign freq_enable = apply && !freq_stall;
+  assign freq_enable = apply && integrate && !freq_stall;
 
   always_comb begin
     if (freq_high) freq_next = TR_FREQ_W'(FREQ_MAX);
