@@ -118,7 +118,11 @@ Timing recovery
     adaptive FFE cannot drift against it. Its bias term beta x(n) a(n) scales
     with the signal amplitude, so the lock point does not move with the gain.
     A second-order loop drives the phase interpolator by at most one code per
-    update and per cycle.
+    update and per cycle. In BLIND the frequency register is frozen and the
+    proportional path carries the far-end offset as a small phase lag, because
+    the wrong decisions of an unfitted preset make the phase slip and an
+    integrator would follow the slips, sometimes to the wrong sign. Each
+    register adds its step at full width and saturates the sum.
 
 Equalizer adaptation
     One LMS engine with one multiplier serves all FFE taps in round-robin
@@ -146,7 +150,15 @@ MANUAL   software taps, timing and AGC running, decisions valid
 =======  =================================================================
 
 Signal loss, a software restart or clearing ``CTRL.ENABLE`` returns every state
-to IDLE. The conditions of each transition are given in the interface
+to IDLE. Besides signal detect, the sequencer watches the decisions in
+windows: a live line gives about one half of +1 and -1 decisions, in MLT-3
+order. The DFE flags every decision that breaks the order (``amq_dfe_order``).
+A window with too few outer decisions or too many violations is bad. TRAIN and
+TRACK are entered only after a good window, and bad windows that add up to
+the loss dwell in TRAIN or TRACK are signal loss. This catches a dead cable
+that picks up tones, whether the cells cancel them (all decisions 0) or not
+(violations), while the loss dwell outlasts the acquisition of a radio keyed
+next to a live link. The conditions of each transition are given in the interface
 specification, section Operating states.
 
 Reset
@@ -156,4 +168,8 @@ The reset is synchronous. It does not load ``pi_code`` with 0 at once, because
 a jump of the interpolator would shorten one period of the clock that the
 block itself runs on. Instead the code walks to 0 one step per cycle, and a
 64-stage shift register that fills during reset forces 0 at the end. Hold
-``rst_n`` low for at least 65 cycles.
+``rst_n`` low for at least 65 cycles. The shift register has no reset, so after
+power-up it may already read full and force the code to 0 in one step. That
+can happen only in the first 64 cycles of the first reset, so hold the
+power-up reset for at least 128 cycles, and every register is reset again
+after the shortened period.

@@ -180,12 +180,12 @@ AGC, BLIND           The AGC has settled and ``CTRL.MANUAL`` is 0. The preset of
                      cable class is loaded and the timing hold starts.
 AGC, MANUAL          The AGC has settled and ``CTRL.MANUAL`` is 1.
 BLIND, TRAIN         MSE below ``MSE_HANDOVER`` for ``HANDOVER_DWELL`` symbols, and the
-                     last activity window not low.
+                     last complete activity window good.
 BLIND, BLIND         ``BLIND_TIMEOUT`` symbols without handover: the next class
                      (modulo 4) is loaded and the timing hold starts.
 BLIND, AGC           All four classes have timed out.
 TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols, and the last
-                     activity window not low. The timing hold starts.
+                     complete activity window good. The timing hold starts.
 TRACK, BLIND         Retrain: MSE above ``MSE_ALARM`` for ``ALARM_DWELL`` symbols.
                      All taps are unpruned, decimation returns to 1, the preset is
                      loaded and the timing hold starts.
@@ -207,14 +207,51 @@ FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
 any tone cell is in pull-in. The timing hold starts on every preset load, on
 entry into TRACK and on every prune pass that powers a tap down.
 
-The sequencer also watches the activity of the decisions, because a dead
-cable that still picks up cancelled tones gives decisions of 0 with an
-excellent MSE. The usable decisions are counted in back-to-back windows of
-``ACTIVITY.DWELL`` symbols, which restart in IDLE and AGC. A window with fewer
-than ``ACTIVITY.MINIMUM`` decisions of +1 or -1 is low. A low window that ends
-in TRAIN, TRACK or MANUAL is signal loss. BLIND to TRAIN and TRAIN to TRACK
-also need the last complete window not to be low. The reset window of 2,048
-symbols is longer than the longest run of one level.
+The sequencer also checks that the decisions look like a live MLT-3 line,
+because a dead cable that still picks up tones can give a good MSE. Cancelled
+tones leave decisions of 0 only, and uncancelled tones give outer decisions in
+an order that MLT-3 never produces. The DFE checks the order of the decisions
+on the broadcast. A decision is an order violation when it is +1 or -1 and
+either the previous decision is the opposite level, or the previous decision
+is 0 and the last nonzero decision before it is the same level. The previous
+and the last nonzero decision are forgotten whenever the broadcast is not
+valid, so the first outer decision after that is never a violation. A run
+held at any level, 0 included, has no violation.
+
+The valid symbols of the broadcast are counted in back-to-back windows of
+``ACTIVITY.DWELL`` symbols, which restart in IDLE and AGC. A window is good
+when it holds at least ``ACTIVITY.MINIMUM`` decisions of +1 or -1 and at most
+``ORDER_LIMIT`` order violations, and bad otherwise. The reset window of 2,048
+symbols is twice the longest run of one level, so a run of 0 leaves at least
+half of every window to the normal share of outer decisions (about one half).
+BLIND to TRAIN and TRAIN to TRACK need the last complete window to be good.
+
+The bad windows since the last good one are added up in symbols. When that sum
+reaches ``LOSS_DWELL`` at the end of a bad window in TRAIN, TRACK or MANUAL,
+that is signal loss. A good window restarts the sum at 0, and so do IDLE and
+AGC. With a window W = ``ACTIVITY.DWELL`` and a dwell D = ``LOSS_DWELL``
+(both 0 act as 1), signal loss therefore comes at most
+W · (1 + ceil(D / W)) + 16 symbols after the far end stops in TRAIN, TRACK or
+MANUAL, which is 51,216 symbols with the reset values. The reset value of
+``LOSS_DWELL`` (49,152 symbols) is longer than the acquisition of two tones
+(40,000 symbols), because a radio keyed next to a live link makes about a
+quarter of the decisions wrong until its cell locks. It is shorter than
+``ALARM_DWELL``, so a dead cable with uncancelled tones ends in signal loss
+and not in a retrain.
+
+Startup schedule
+~~~~~~~~~~~~~~~~
+
+From signal detect, the AGC steps at most 19 times from its reset code and then
+needs ``AGC_WINDOW.SETTLE`` windows without a step, at most 23 windows of 256
+symbols and six samples after each step (6,002 symbols) with the reset values. Each class then gets up to
+``BLIND_TIMEOUT`` symbols of BLIND, and TRAIN takes at least ``LOCK_DWELL``
+symbols. The class of the settled gain code is tried first. In the worst case
+the fourth class hands over at the end of its timeout, which gives
+6,002 + 4 · 49,152 + 8,192 = 210,802 symbols from signal detect to ``lock``
+with the reset values, against the budget of 250,000 symbols. The remaining
+39,198 symbols cover TRAIN beyond its dwell. After the fourth class the
+sequencer returns to AGC and starts a new round.
 
 The update strobe marks the symbols on which coefficients may update. It comes
 on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
@@ -459,14 +496,30 @@ round(z · 2^(3 - KI)) codes per symbol and the phase register gains
 round(z · 2^(6 - KP)) codes plus the frequency, where KP and KI are the fields
 of ``TR_GAIN`` for the current gear. In every other cycle in which the loop
 runs, the frequency alone turns the phase. A positive z therefore delays the
-sampling edge. The frequency register saturates at ±1/16 code per symbol
-(about ±488 ppm) and sets ``SAT_FLAGS`` bit 6.
+sampling edge. Each step is taken at full width and the sum of the register
+and its step saturates, so a step from one bound toward the other that is
+larger than the range ends exactly at the other bound. The frequency register
+saturates at ±1/16 code per symbol (about ±488 ppm). ``SAT_FLAGS`` bit 6 is set
+when the frequency saturates, and when a single phase step exceeds ±8 codes or
+a single frequency step exceeds ±1/16 code per symbol.
+
+In BLIND the frequency register does not integrate, so the integral step is
+dropped and the proportional step alone is added to the phase. The BLIND
+decisions come from a preset that does not fit the channel yet, and on a long
+cable many of them are wrong, so the phase slips, and an integrator would
+follow the slips away from the true offset. The frequency that the register
+holds keeps turning the phase, and the proportional path carries the rest of
+the far-end offset as a phase lag of a few codes. TRAIN, TRACK and MANUAL run
+the full loop. The frequency register is 0 after reset and keeps its value
+through a retrain, a software restart and signal loss.
 
 ``pi_code`` follows the phase register by one code at a time, at most once
 every ``TR_LIMIT.INTERVAL`` symbols (0 acts as 1). The phase register keeps the
 remainder, so no phase is lost. Its lead over ``pi_code`` is limited to ±8
-codes, and while it is at the limit the frequency register does not integrate
-further in that direction, so a large initial error cannot wind the loop up.
+codes (the sum of lead, frequency, proportional step and applied PI step
+saturates there), and while it is at the limit the frequency register does not
+integrate further in that direction, so a large initial error cannot wind the
+loop up.
 
 A timing hold of ``TR_HOLD.LENGTH`` symbols starts on every gear change,
 preset load and prune pass. During a hold the detector is ignored and the
@@ -541,8 +594,8 @@ level updates are frozen.
 Reset
 -----
 
-``rst_n`` is synchronous and active low. Hold it low for at least 65 cycles.
-While it is low:
+``rst_n`` is synchronous and active low. Hold it low for at least 65 cycles,
+and for at least 128 cycles after power-up. While it is low:
 
 * ``pready``, ``dec_valid``, ``lock``, ``irq`` and the tone lock ports are low,
   and ``pslverr`` is low;
@@ -552,6 +605,16 @@ While it is low:
   is forced to 0 after 64 cycles of reset (a shift register that fills during
   reset), so it reads 0 once the minimum reset width has passed;
 * every register takes its reset value.
+
+The shift register has no reset of its own. After power-up it can hold any
+pattern, and if it already reads full, ``pi_code`` is forced from an unknown
+code to 0 in one step. That jump is the one exception to the one-code rule. It
+can happen only during the first reset after power-up, at most once, and no
+later than the 64th cycle of that reset. Hold the first reset after power-up
+for at least 128 cycles, so that reset stays asserted for at least 64 cycles
+after the jump and every register takes its reset value again after the
+shortened clock period. Every later reset walks the code, because 64 cycles of
+walking reach 0 from any code before the shift register is full.
 
 Reset ends at the first rising edge at which ``rst_n`` is sampled high. From
 that edge ``pready`` is high, so an APB transfer whose setup phase is in the
@@ -681,6 +744,8 @@ Offset  Name                   Access  Contents
 0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
 0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
+0x320   ORDER_LIMIT            RW      [11:0] MLT-3 order violations per window
+0x324   LOSS_DWELL             RW      [19:0] signal loss dwell in symbols
 ======  =====================  ======  ================================================
 
 Fields
@@ -764,8 +829,9 @@ PRESET_CLASS          12:8    GAIN2            6
 PRESET_CLASS          20:16   GAIN3            7
 PRESET_CLASS          24      FORCE            0        use CLASS instead of the gain code
 PRESET_CLASS          29:28   CLASS            0
-ACTIVITY              15:0    DWELL            2048     window for the +-1 decision density
-ACTIVITY              23:16   MINIMUM          64       minimum +-1 decisions per window
+ACTIVITY              15:0    DWELL            2048     activity window in symbols
+ACTIVITY              27:16   MINIMUM          256      fewest +1 and -1 decisions in a good
+                                                        window
 AGC_TARGET            7:0     TARGET           18       mean \|adc\| target in codes
 AGC_DEADBAND          7:0     ACQ              3        in codes
 AGC_DEADBAND          15:8    TRACK            10       in 1/64 of the level at entry
@@ -791,6 +857,10 @@ ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAG
 ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
+ORDER_LIMIT           11:0    LIMIT            64       most order violations in a good
+                                                        window
+LOSS_DWELL            19:0    DWELL            49152    bad windows before signal loss, in
+                                                        symbols
 ====================  ======  ===============  =======  ====================================
 
 Interrupts
