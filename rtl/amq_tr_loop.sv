@@ -32,15 +32,14 @@ module amq_tr_loop
   localparam int I_LEFT = I_SCALE + TR_FREQ_FRAC - Z_FRAC;
   localparam int P_WIDE_W = Z_W + P_LEFT + 1;
   localparam int I_WIDE_W = Z_W + I_LEFT + 1;
-  localparam int I_INC_W = FREQ_LIMIT_W + 2;
-  localparam int FREQ_SUM_W = I_INC_W + 1;
+  localparam int FREQ_SUM_W = I_WIDE_W + 1;
   localparam int TURN_W = TR_FREQ_W - (TR_FREQ_FRAC - PI_FRAC);
-  localparam int SUM_W = LEAD_W + 2;
+  localparam int SUM_W = P_WIDE_W + 2;
 
   localparam logic signed [LEAD_W-1:0] LEAD_MAX = {1'b0, {(LEAD_W - 1) {1'b1}}};
   localparam logic signed [LEAD_W-1:0] LEAD_MIN = {1'b1, {(LEAD_W - 1) {1'b0}}};
-  localparam logic signed [I_INC_W-1:0] FREQ_MAX = I_INC_W'(1) <<< FREQ_LIMIT_W;
-  localparam logic signed [I_INC_W-1:0] FREQ_MIN = -FREQ_MAX;
+  localparam logic signed [I_WIDE_W-1:0] FREQ_MAX = I_WIDE_W'(1) <<< FREQ_LIMIT_W;
+  localparam logic signed [I_WIDE_W-1:0] FREQ_MIN = -FREQ_MAX;
   localparam logic signed [FREQ_SUM_W-1:0] FREQ_SUM_MAX = FREQ_SUM_W'(FREQ_MAX);
   localparam logic signed [FREQ_SUM_W-1:0] FREQ_SUM_MIN = FREQ_SUM_W'(FREQ_MIN);
   localparam logic signed [SUM_W-1:0] ONE_CODE = SUM_W'(1) <<< PI_FRAC;
@@ -55,11 +54,9 @@ module amq_tr_loop
   logic                         p_low;
   logic                         i_high;
   logic                         i_low;
-  logic signed [    LEAD_W-1:0] p_clipped;
-  logic signed [   I_INC_W-1:0] i_clipped;
 
-  logic signed [    LEAD_W-1:0] p_increment;
-  logic signed [   I_INC_W-1:0] i_increment;
+  logic signed [  P_WIDE_W-1:0] p_increment;
+  logic signed [  I_WIDE_W-1:0] i_increment;
   logic                         increment_valid;
   logic                         increment_clip;
 
@@ -87,27 +84,18 @@ module amq_tr_loop
   assign p_rounded = P_WIDE_W'(p_round_sum >>> 1);
   assign i_rounded = I_WIDE_W'(i_round_sum >>> 1);
 
-  // Clip the proportional step to the lead range and the integral step to the
-  // frequency range
+  // Flag a single step beyond the range of its register. The step itself is
+  // kept whole, and only the sum with the register saturates, so a step from
+  // the opposite bound still reaches the bound.
   assign p_high = p_rounded > P_WIDE_W'(LEAD_MAX);
   assign p_low = p_rounded < P_WIDE_W'(LEAD_MIN);
-  assign i_high = i_rounded > I_WIDE_W'(FREQ_MAX);
-  assign i_low = i_rounded < I_WIDE_W'(FREQ_MIN);
-
-  always_comb begin
-    if (p_high) p_clipped = LEAD_MAX;
-    else if (p_low) p_clipped = LEAD_MIN;
-    else p_clipped = LEAD_W'(p_rounded);
-
-    if (i_high) i_clipped = FREQ_MAX;
-    else if (i_low) i_clipped = FREQ_MIN;
-    else i_clipped = I_INC_W'(i_rounded);
-  end
+  assign i_high = i_rounded > FREQ_MAX;
+  assign i_low = i_rounded < FREQ_MIN;
 
   always_ff @(posedge clk) begin
     if (z_valid) begin
-      p_increment <= p_clipped;
-      i_increment <= i_clipped;
+      p_increment <= p_rounded;
+      i_increment <= i_rounded;
     end
   end
 
@@ -158,7 +146,8 @@ module amq_tr_loop
   assign freq_sum = FREQ_SUM_W'(frequency) + FREQ_SUM_W'(i_increment);
   assign freq_high = freq_sum > FREQ_SUM_MAX;
   assign freq_low = freq_sum < FREQ_SUM_MIN;
-  assign freq_stall = (lead_high && !i_increment[I_INC_W-1]) || (lead_low && i_increment[I_INC_W-1]);
+  assign freq_stall = (lead_high && !i_increment[I_WIDE_W-1]) ||
+      (lead_low && i_increment[I_WIDE_W-1]);
   assign freq_enable = apply && integrate && !freq_stall;
 
   always_comb begin
