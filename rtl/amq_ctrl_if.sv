@@ -28,6 +28,7 @@ interface amq_ctrl_if;
   logic run_active;  // fe, run flagged or in hold-off
   logic blw_fast;  // fe, BLW in its fast gear
   logic burst;  // dfe, erasure or guard active
+  logic order_violation;  // dfe, broadcast decision breaks the MLT-3 order
   logic [CELLS-1:0] cell_pullin;  // rfi
 
   modport seq(
@@ -36,7 +37,7 @@ interface amq_ctrl_if;
       output agc_run, output agc_track, output blw_run, output init, output cells_free,
       output dec_enable,
       input signal_detect, input agc_settled, input agc_step, input run_active, input blw_fast,
-      input burst, input cell_pullin);
+      input burst, input cell_pullin, input order_violation);
 
   modport fe(
       input state, input gear, input strobe, input agc_run, input agc_track, input blw_run,
@@ -51,7 +52,7 @@ interface amq_ctrl_if;
   modport dfe(
       input state, input gear, input strobe, input adapt_eq, input adapt_level,
       input preset_load, input preset_class, input live_mask, input init, input dec_enable,
-      output burst);
+      output burst, output order_violation);
 
   modport tr(
       input state, input gear, input tr_hold_start, input tr_run, input preset_load,

@@ -318,6 +318,15 @@ module amq_dfe
   assign dec.level     = bcast_level;
   assign ctrl.burst    = !adapt_ok;
 
+  // MLT-3 order of the broadcast decisions
+  amq_dfe_order u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid    (bcast_valid),
+      .symbol   (bcast_symbol),
+      .violation(ctrl.order_violation)
+  );
+
   // MSE estimate
   assign mse_hold      = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
 

@@ -28,6 +28,7 @@ rtl/amq_acq.sv
 rtl/amq_dfe_coef.sv
 rtl/amq_dfe_erasure.sv
 rtl/amq_dfe_mse.sv
+rtl/amq_dfe_order.sv
 rtl/amq_dfe.sv
 rtl/amq_tr_detector.sv
 rtl/amq_tr_loop.sv

@@ -77,6 +77,7 @@ package amq_pkg;
   // Counters and dwells
   localparam int DWELL_W = 20;
   localparam int SHIFT_W = 5;
+  localparam int ORDER_COUNT_W = 12;  // outer decisions and order violations per window
 
   // Presets
   localparam int CLASSES = 4;
@@ -187,6 +188,8 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFG = 12'h2E0;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_DET_THR = 12'h2E4;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_REST = 12'h2EC;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_LIMIT = 12'h320;
+  localparam logic [APB_ADDR_W-1:0] REG_LOSS_DWELL = 12'h324;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -272,7 +275,9 @@ package amq_pkg;
     logic class_force;
     logic [CLASS_W-1:0] class_forced;
     logic [15:0] activity_dwell;
-    logic [7:0] activity_min;
+    logic [ORDER_COUNT_W-1:0] activity_min;
+    logic [ORDER_COUNT_W-1:0] order_limit;
+    logic [DWELL_W-1:0] loss_dwell;
     // AGC and signal detect
     logic [7:0] agc_target;
     logic [7:0] agc_deadband;
@@ -358,7 +363,9 @@ package amq_pkg;
       class_force: 1'b0,
       class_forced: 2'd0,
       activity_dwell: 16'd2048,
-      activity_min: 8'd64,
+      activity_min: 12'd256,
+      order_limit: 12'd64,
+      loss_dwell: 20'd49152,
       agc_target: 8'd18,
       agc_deadband: 8'd3,
       agc_track_deadband: 8'd10,

@@ -433,10 +433,10 @@ module amq_regs_map
 
       REG_ACTIVITY: begin
         read_word[15:0] = config_q.activity_dwell;
-        read_word[23:16] = config_q.activity_min;
+        read_word[27:16] = config_q.activity_min;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.activity_dwell = write_word[15:0];
-        config_next.activity_min = write_word[23:16];
+        config_next.activity_min = write_word[27:16];
       end
 
       REG_AGC_TARGET: begin
@@ -567,6 +567,18 @@ module amq_regs_map
         read_word[15:0] = config_q.acq_rest;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.acq_rest = write_word[15:0];
+      end
+
+      REG_ORDER_LIMIT: begin
+        read_word[11:0] = config_q.order_limit;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.order_limit = write_word[11:0];
+      end
+
+      REG_LOSS_DWELL: begin
+        read_word[DWELL_W-1:0] = config_q.loss_dwell;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.loss_dwell = write_word[DWELL_W-1:0];
       end
 
       default: begin

@@ -56,7 +56,7 @@ module amq_seq
   logic                    retrain_pulse;
 
   logic                    activity_clear;
-  logic                    activity_low;
+  logic                    activity_loss;
   logic                    activity_ok;
   logic                    activity_lost;
 
@@ -71,7 +71,7 @@ module amq_seq
   assign unused_inputs = ^{ctrl.blw_fast, dec.slicer_in, dec.error, dec.erase, dec.adapt_ok,
                            dec.level, regbus.level};
 
-  // Count the outer decisions of the broadcast
+  // Count outer decisions and order violations of the broadcast
   assign activity_clear = (state == ST_IDLE) || (state == ST_AGC);
 
   amq_seq_activity u_activity (
@@ -80,14 +80,17 @@ module amq_seq
       .clear      (activity_clear),
       .valid      (dec.valid),
       .symbol     (dec.symbol),
+      .violation  (ctrl.order_violation),
       .dwell      (regbus.cfg.activity_dwell),
       .minimum    (regbus.cfg.activity_min),
-      .window_low (activity_low),
-      .activity_ok(activity_ok)
+      .order_limit(regbus.cfg.order_limit),
+      .loss_dwell (regbus.cfg.loss_dwell),
+      .activity_ok(activity_ok),
+      .loss       (activity_loss)
   );
 
-  // Return to IDLE on signal detect loss or on a window of too few outer decisions
-  assign activity_lost = activity_low &&
+  // Return to IDLE on signal detect loss or on bad windows for the loss dwell
+  assign activity_lost = activity_loss &&
       ((state == ST_TRAIN) || (state == ST_TRACK) || (state == ST_MANUAL));
   assign signal_lost = (state != ST_IDLE) && (!ctrl.signal_detect || activity_lost);
   assign idle_request = !regbus.cfg.enable || regbus.restart || signal_lost ||

@@ -72,6 +72,8 @@
 #define AMQ_REG_ACQ_CFG                              0x2E0u
 #define AMQ_REG_ACQ_DET_THR                          0x2E4u
 #define AMQ_REG_ACQ_REST                             0x2ECu
+#define AMQ_REG_ORDER_LIMIT                          0x320u
+#define AMQ_REG_LOSS_DWELL                           0x324u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -460,8 +462,8 @@
 #define AMQ_ACTIVITY_DWELL_SHIFT                     0u
 #define AMQ_ACTIVITY_DWELL_MASK                      0x0000FFFFu
 #define AMQ_ACTIVITY_MINIMUM_SHIFT                   16u
-#define AMQ_ACTIVITY_MINIMUM_MASK                    0x00FF0000u
-#define AMQ_ACTIVITY_RESET                           0x00400800u
+#define AMQ_ACTIVITY_MINIMUM_MASK                    0x0FFF0000u
+#define AMQ_ACTIVITY_RESET                           0x01000800u
 
 /* AGC_TARGET (RW) */
 #define AMQ_AGC_TARGET_TARGET_SHIFT                  0u
@@ -572,5 +574,15 @@
 #define AMQ_ACQ_REST_REST_SHIFT                      0u
 #define AMQ_ACQ_REST_REST_MASK                       0x0000FFFFu
 #define AMQ_ACQ_REST_RESET                           0x00000400u
+
+/* ORDER_LIMIT (RW) */
+#define AMQ_ORDER_LIMIT_LIMIT_SHIFT                  0u
+#define AMQ_ORDER_LIMIT_LIMIT_MASK                   0x00000FFFu
+#define AMQ_ORDER_LIMIT_RESET                        0x00000040u
+
+/* LOSS_DWELL (RW) */
+#define AMQ_LOSS_DWELL_DWELL_SHIFT                   0u
+#define AMQ_LOSS_DWELL_DWELL_MASK                    0x000FFFFFu
+#define AMQ_LOSS_DWELL_RESET                         0x0000C000u
 
 #endif

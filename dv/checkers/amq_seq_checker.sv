@@ -32,7 +32,7 @@ module amq_seq_checker
     input logic      [DWELL_W-1:0] alarm_dwell,
     // activity
     input logic                    activity_ok,
-    input logic                    activity_low,
+    input logic                    activity_loss,
     // pruning
     input logic                    prune_en,
     input tap_mask_t               live_mask,
@@ -220,7 +220,7 @@ module amq_seq_checker
     freeze || run_active || (|cell_pullin) || !(state inside {ST_BLIND, ST_TRAIN, ST_TRACK})
         |-> !adapt_eq && !adapt_level);
 
-  // Handover and lock need an active last window, a low window in a valid state drops the link
+  // Handover and lock need a good last window, a loss in a valid state drops the link
   a_handover_active :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == ST_TRAIN) && (previous_state == ST_BLIND) |-> previous_activity_ok);
@@ -230,7 +230,7 @@ module amq_seq_checker
 
   a_activity_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-    activity_low && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
+    activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
         (state == ST_IDLE) && ev_signal_lost);
 
   // Every tap live outside TRACK, the cursor always
@@ -291,7 +291,7 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .mse_alarm        (regbus.cfg.mse_alarm),
     .alarm_dwell      (regbus.cfg.alarm_dwell),
     .activity_ok      (activity_ok),
-    .activity_low     (activity_low),
+    .activity_loss     (activity_loss),
     .prune_en         (regbus.cfg.prune_en),
     .live_mask        (ctrl.live_mask),
     .prune_pass       (prune_pass),

@@ -13,6 +13,7 @@ module amq_seq_formal
     input logic                          run_active,
     input logic                          blw_fast,
     input logic                          burst,
+    input logic                          order_violation,
     input logic    [          CELLS-1:0] cell_pullin,
     input cfg_t                          cfg,
     input logic                          restart,
@@ -43,6 +44,12 @@ module amq_seq_formal
   logic               loss_due;
   logic               loss_due_last;
   logic               idle_quiet_last;
+  logic   [DWELL_W-1:0] timeout_last;
+  logic   [DWELL_W-1:0] timeout;
+  logic   [DWELL_W+2:0] round_count;
+  logic   [DWELL_W+2:0] round_bound;
+  logic   [DWELL_W+2:0] round_start;
+  logic   [CLASS_W-1:0] round_index;
 
   // Drive the unit's inputs from free signals
   assign dec.valid          = dec_valid;
@@ -58,6 +65,7 @@ module amq_seq_formal
   assign ctrl.run_active    = run_active;
   assign ctrl.blw_fast      = blw_fast;
   assign ctrl.burst         = burst;
+  assign ctrl.order_violation = order_violation;
   assign ctrl.cell_pullin   = cell_pullin;
   assign regbus.cfg         = cfg;
   assign regbus.restart     = restart;
@@ -105,10 +113,24 @@ module amq_seq_formal
     else if (!alarm_run_plus[DWELL_W]) alarm_run <= alarm_run_plus;
   end
 
+  // Count the cycles of one round of BLIND classes. BLIND_TIMEOUT is held
+  // constant, so the round ends within four timeouts of its start.
+  assign timeout     = (cfg.blind_timeout == '0) ? DWELL_W'(1) : cfg.blind_timeout;
+  assign round_bound = (DWELL_W + 3)'(timeout) << 2;
+  assign round_index = u_seq.cable_class - u_seq.first_class;
+  assign round_start = (round_index[1] ? ((DWELL_W + 3)'(timeout) << 1) : '0) +
+      (round_index[0] ? (DWELL_W + 3)'(timeout) : '0);
+
+  always_ff @(posedge clk) begin
+    timeout_last <= cfg.blind_timeout;
+    if (!rst_n || (state != ST_BLIND)) round_count <= '0;
+    else round_count <= round_count + (DWELL_W + 3)'(1);
+  end
+
   // Note the requests that send any state to IDLE, and signal loss
-  assign idle_cause = !cfg.enable || restart || !signal_detect || u_seq.activity_low;
+  assign idle_cause = !cfg.enable || restart || !signal_detect || u_seq.activity_loss;
   assign loss_due = (state != ST_IDLE) && (!signal_detect ||
-      (u_seq.activity_low && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL})));
+      (u_seq.activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL})));
 
   always_ff @(posedge clk) begin
     state_last      <= state;
@@ -134,6 +156,15 @@ module amq_seq_formal
       // Reach a retrain and a signal loss
       cover (alarm_due_last && (state == ST_BLIND));
       cover (loss_due_last && (state_last == ST_TRACK));
+
+      // Check that a round of four classes ends within four BLIND timeouts, with
+      // the class count and the state counter as induction lemmas
+      assume (cfg.blind_timeout == timeout_last);
+      assert ((state != ST_BLIND) || (round_count < round_bound));
+      assert ((state != ST_BLIND) ||
+              (round_count == round_start + (DWELL_W + 3)'(u_seq.symbols_in_state)));
+      assert ((state != ST_BLIND) || (u_seq.symbols_in_state < timeout));
+      cover ((state == ST_BLIND) && (round_index == CLASS_W'(3)));
 
       // Keep the dwell counter equal to the alarm run in TRACK, an induction lemma
       assert ((state != ST_TRACK) || alarm_run[DWELL_W] ||

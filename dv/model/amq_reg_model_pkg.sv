@@ -141,7 +141,7 @@ package amq_reg_model_pkg;
       define("PRUNE_WINDOW", REG_PRUNE_WINDOW, ACCESS_RW, 32'h000F_FFFF, 32'd65536);
       define("PRUNE_BACKOFF", REG_PRUNE_BACKOFF, ACCESS_RW, 32'h000F_FFFF, 32'd131072);
       define("PRESET_CLASS", REG_PRESET_CLASS, ACCESS_RW, 32'h311F_1F1F, 32'h0007_0604);
-      define("ACTIVITY", REG_ACTIVITY, ACCESS_RW, 32'h00FF_FFFF, 32'h0040_0800);
+      define("ACTIVITY", REG_ACTIVITY, ACCESS_RW, 32'h0FFF_FFFF, 32'h0100_0800);
 
       // Front end
       define("AGC_TARGET", REG_AGC_TARGET, ACCESS_RW, 32'h0000_00FF, 32'd18);
@@ -166,6 +166,10 @@ package amq_reg_model_pkg;
       define("ACQ_CFG", REG_ACQ_CFG, ACCESS_RW, 32'h0000_00F7, 32'h0000_0021);
       define("ACQ_DET_THR", REG_ACQ_DET_THR, ACCESS_RW, 32'h00FF_FFFF, 32'd2048);
       define("ACQ_REST", REG_ACQ_REST, ACCESS_RW, 32'h0000_FFFF, 32'd1024);
+
+      // Signal loss
+      define("ORDER_LIMIT", REG_ORDER_LIMIT, ACCESS_RW, 32'h0000_0FFF, 32'd64);
+      define("LOSS_DWELL", REG_LOSS_DWELL, ACCESS_RW, 32'h000F_FFFF, 32'd49152);
     endfunction
 
     function void reset();
