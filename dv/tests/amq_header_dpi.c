@@ -236,6 +236,12 @@ static const struct header_register registers[] = {
     {"ACQ_REST", AMQ_REG_ACQ_REST,
      AMQ_ACQ_REST_REST_MASK,
      1, AMQ_ACQ_REST_RESET},
+    {"ORDER_LIMIT", AMQ_REG_ORDER_LIMIT,
+     AMQ_ORDER_LIMIT_LIMIT_MASK,
+     1, AMQ_ORDER_LIMIT_RESET},
+    {"LOSS_DWELL", AMQ_REG_LOSS_DWELL,
+     AMQ_LOSS_DWELL_DWELL_MASK,
+     1, AMQ_LOSS_DWELL_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
