@@ -236,8 +236,13 @@ MANUAL, which is 51,216 symbols with the reset values. The reset value of
 ``LOSS_DWELL`` (49,152 symbols) is longer than the acquisition of two tones
 (40,000 symbols), because a radio keyed next to a live link makes about a
 quarter of the decisions wrong until its cell locks. It is shorter than
-``ALARM_DWELL``, so a dead cable with uncancelled tones ends in signal loss
-and not in a retrain.
+``ALARM_DWELL``, so a dead cable with uncancelled tones that keep breaking the
+order ends in signal loss and not in a retrain. Note that the equalizer can
+adapt to uncancelled tones until their sliced waveform keeps the MLT-3 order
+(a slow sinusoid passes through 0 between its outer levels). The windows are
+then good, the MSE stays above ``MSE_ALARM``, and the retrain ends TRACK
+within ``ALARM_DWELL`` of the MSE rise. BLIND then cannot hand over, because
+the tones give either no outer decisions or no MSE below ``MSE_HANDOVER``.
 
 Startup schedule
 ~~~~~~~~~~~~~~~~

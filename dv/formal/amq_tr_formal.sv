@@ -29,11 +29,18 @@ module amq_tr_formal
   amq_ctrl_if ctrl ();
   amq_reg_if regbus ();
 
-  logic [PI_W-1:0] pi_code;
-  logic [PI_W-1:0] code_last;
-  logic [PI_W-1:0] code_change;
-  logic            reset_seen;
-  logic            armed;
+  // First reset after power-up, and the latest cycle of it that may force the code
+  localparam int POWER_UP_RESET = 2 * PI_RESET_CYCLES;
+  localparam int COUNT_W = $clog2(POWER_UP_RESET + 1);
+
+  logic [   PI_W-1:0] pi_code;
+  logic [   PI_W-1:0] code_last;
+  logic [   PI_W-1:0] code_change;
+  logic               started;
+  logic               first_reset;
+  logic [COUNT_W-1:0] reset_cycles;
+  logic               jump;
+  logic               jumped;
 
   // Drive the unit's inputs from free signals
   assign sample.x           = x;
@@ -67,35 +74,52 @@ module amq_tr_formal
       .pi_code(pi_code)
   );
 
-  // Arm the check once the first reset has ended. The reset fill register has
-  // no reset of its own, so a power-up pattern in it is outside this proof. The
-  // harness's own flags start known, which a formal tool takes from the initial
-  // block.
+  // Start from an unknown state of the unit, with the power-up reset held for
+  // POWER_UP_RESET cycles. The harness's own flags start known, which a formal
+  // tool takes from the initial block.
   initial begin
-    reset_seen = 1'b0;
-    armed      = 1'b0;
+    started      = 1'b0;
+    first_reset  = 1'b1;
+    reset_cycles = '0;
+    jumped       = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-    if (rst_n && reset_seen) armed <= 1'b1;
+    started   <= 1'b1;
     code_last <= pi_code;
+    if (rst_n) first_reset <= 1'b0;
+    if (first_reset && !rst_n && (reset_cycles != COUNT_W'(POWER_UP_RESET))) begin
+      reset_cycles <= reset_cycles + 1'b1;
+    end
+    if (jump) jumped <= 1'b1;
   end
 
   assign code_change = pi_code - code_last;
+  assign jump = started &&
+      !(code_change == PI_W'(0) || code_change == PI_W'(1) || code_change == {PI_W{1'b1}});
 
-  // Check one code per cycle at most, modulo 128, in reset and out of it
   always_comb begin
-    if (armed) begin
-      assert (code_change == PI_W'(0) || code_change == PI_W'(1) || code_change == {PI_W{1'b1}});
+    if (first_reset && (reset_cycles < COUNT_W'(POWER_UP_RESET))) begin
+      assume (!rst_n);
     end
   end
 
-  // Reach a loop step and a walk step in a later reset
+  // Check one code per cycle at most, modulo 128, in reset and out of it. The
+  // one exception is a single jump to 0 within the first PI_RESET_CYCLES of
+  // the power-up reset, which leaves at least as many reset cycles after it.
   always_comb begin
-    if (armed) begin
-      cover (rst_n && (code_change != '0));
-      cover (!rst_n && (code_change != '0));
+    if (started) begin
+      assert (!jump || (first_reset && (pi_code == '0) && !jumped &&
+                        (reset_cycles <= COUNT_W'(PI_RESET_CYCLES))));
+    end
+  end
+
+  // Reach the power-up jump, a loop step and a walk step in a later reset
+  always_comb begin
+    if (started) begin
+      cover (jump);
+      cover (!first_reset && rst_n && (code_change != '0));
+      cover (!first_reset && !rst_n && (code_change != '0));
     end
   end
 
