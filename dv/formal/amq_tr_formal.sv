@@ -29,9 +29,14 @@ module amq_tr_formal
   amq_ctrl_if ctrl ();
   amq_reg_if regbus ();
 
-  // First reset after power-up, and the latest cycle of it that may force the code
+  // Length of the first reset after power-up. The cover task keeps it short,
+  // so that the steps after it are reached at a small depth.
+`ifdef AMQ_COVER
+  localparam int POWER_UP_RESET = 1;
+`else
   localparam int POWER_UP_RESET = 2 * PI_RESET_CYCLES;
-  localparam int COUNT_W = $clog2(POWER_UP_RESET + 1);
+`endif
+  localparam int COUNT_W = $clog2(2 * PI_RESET_CYCLES + 1);
 
   logic [   PI_W-1:0] pi_code;
   logic [   PI_W-1:0] code_last;
@@ -41,6 +46,9 @@ module amq_tr_formal
   logic [COUNT_W-1:0] reset_cycles;
   logic               jump;
   logic               jumped;
+  logic [COUNT_W-1:0] walk;
+  logic [PI_RESET_CYCLES-1:0] filled;
+  logic [   PI_W-1:0] distance;
 
   // Drive the unit's inputs from free signals
   assign sample.x           = x;
@@ -82,6 +90,7 @@ module amq_tr_formal
     first_reset  = 1'b1;
     reset_cycles = '0;
     jumped       = 1'b0;
+    walk         = '0;
   end
 
   always @(posedge clk) begin
@@ -92,7 +101,15 @@ module amq_tr_formal
       reset_cycles <= reset_cycles + 1'b1;
     end
     if (jump) jumped <= 1'b1;
+    if (rst_n) walk <= '0;
+    else if (walk != COUNT_W'(PI_RESET_CYCLES)) walk <= walk + 1'b1;
   end
+
+  // Stages of the reset shift register that this reset has filled, and the
+  // distance of the code from 0 along the shorter way
+  assign filled = (walk >= COUNT_W'(PI_RESET_CYCLES)) ? '1 :
+      ((PI_RESET_CYCLES'(1) << walk) - 1'b1);
+  assign distance = pi_code[PI_W-1] ? -pi_code : pi_code;
 
   assign code_change = pi_code - code_last;
   assign jump = started &&
@@ -111,6 +128,24 @@ module amq_tr_formal
     if (started) begin
       assert (!jump || (first_reset && (pi_code == '0) && !jumped &&
                         (reset_cycles <= COUNT_W'(PI_RESET_CYCLES))));
+    end
+  end
+
+  // Keep the induction lemmas: the walk fills the shift register from the
+  // bottom, a later reset starts it empty, and the walk shortens the distance
+  // to 0 by one code per cycle
+  always_comb begin
+    if (started) begin
+      assert ((u_tr.u_limiter.reset_fill | ~filled) == '1);
+      assert (first_reset || (u_tr.u_limiter.reset_fill == filled));
+      assert ((pi_code == '0) || ((COUNT_W + 1)'(distance) + (COUNT_W + 1)'(walk) <=
+                                  (COUNT_W + 1)'(PI_RESET_CYCLES)));
+      assert (!(first_reset && jumped) || ((pi_code == '0) && (&u_tr.u_limiter.reset_fill)));
+      assert (!first_reset || (walk == ((reset_cycles < COUNT_W'(PI_RESET_CYCLES)) ?
+                                        reset_cycles : COUNT_W'(PI_RESET_CYCLES))));
+      assert (!jumped || !first_reset || (reset_cycles != '0));
+      assert (reset_cycles <= COUNT_W'(POWER_UP_RESET));
+      assert (walk <= COUNT_W'(PI_RESET_CYCLES));
     end
   end
 
