@@ -232,17 +232,21 @@ that is signal loss. A good window restarts the sum at 0, and so do IDLE and
 AGC. With a window W = ``ACTIVITY.DWELL`` and a dwell D = ``LOSS_DWELL``
 (both 0 act as 1), signal loss therefore comes at most
 W · (1 + ceil(D / W)) + 16 symbols after the far end stops in TRAIN, TRACK or
-MANUAL, which is 51,216 symbols with the reset values. The reset value of
-``LOSS_DWELL`` (49,152 symbols) is longer than the acquisition of two tones
-(40,000 symbols), because a radio keyed next to a live link makes about a
-quarter of the decisions wrong until its cell locks. It is shorter than
-``ALARM_DWELL``, so a dead cable with uncancelled tones that keep breaking the
-order ends in signal loss and not in a retrain. Note that the equalizer can
-adapt to uncancelled tones until their sliced waveform keeps the MLT-3 order
-(a slow sinusoid passes through 0 between its outer levels). The windows are
-then good, the MSE stays above ``MSE_ALARM``, and the retrain ends TRACK
-within ``ALARM_DWELL`` of the MSE rise. BLIND then cannot hand over, because
-the tones give either no outer decisions or no MSE below ``MSE_HANDOVER``.
+MANUAL while tones keep signal detect up, which is 83,984 symbols with the
+reset values. Cancelled tones on a dead cable are caught this way.
+
+The reset value of ``LOSS_DWELL`` (81,920 symbols) is longer than the
+acquisition of two tones (40,000 symbols), because a radio keyed next to a
+live link makes about a quarter of the decisions wrong until its cell locks.
+It is also longer than ``ALARM_DWELL`` plus the rise of the MSE estimate,
+because heavy noise on a live link breaks the order as often as uncancelled
+tones do, and such a link must retrain rather than drop. A dead cable with
+uncancelled tones therefore leaves TRACK by the retrain, within
+``ALARM_DWELL`` of the MSE rise, and BLIND cannot hand over, because the tones
+give either too few outer decisions, too many violations, or no MSE below
+``MSE_HANDOVER``. Note that the equalizer can adapt to uncancelled tones until
+their sliced waveform keeps the MLT-3 order (a slow sinusoid passes through 0
+between its outer levels), so the order check alone does not catch them.
 
 Startup schedule
 ~~~~~~~~~~~~~~~~
@@ -508,14 +512,16 @@ saturates at ±1/16 code per symbol (about ±488 ppm). ``SAT_FLAGS`` bit 6 is se
 when the frequency saturates, and when a single phase step exceeds ±8 codes or
 a single frequency step exceeds ±1/16 code per symbol.
 
-In BLIND the frequency register does not integrate, so the integral step is
-dropped and the proportional step alone is added to the phase. The BLIND
+In BLIND the frequency register integrates only in cycles in which the MSE
+estimate is below ``MSE_HANDOVER``. In the other BLIND cycles the integral
+step is dropped and the proportional step alone is added to the phase. The BLIND
 decisions come from a preset that does not fit the channel yet, and on a long
 cable many of them are wrong, so the phase slips, and an integrator would
 follow the slips away from the true offset. The frequency that the register
 holds keeps turning the phase, and the proportional path carries the rest of
-the far-end offset as a phase lag of a few codes. TRAIN, TRACK and MANUAL run
-the full loop. The frequency register is 0 after reset and keeps its value
+the far-end offset as a phase lag of a few codes. Once the MSE is below the
+handover threshold the decisions are mostly right, and the integrator starts
+in time to settle before TRACK. TRAIN, TRACK and MANUAL run the full loop. The frequency register is 0 after reset and keeps its value
 through a retrain, a software restart and signal loss.
 
 ``pi_code`` follows the phase register by one code at a time, at most once
@@ -864,7 +870,7 @@ ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
 ORDER_LIMIT           11:0    LIMIT            64       most order violations in a good
                                                         window
-LOSS_DWELL            19:0    DWELL            49152    bad windows before signal loss, in
+LOSS_DWELL            19:0    DWELL            81920    bad windows before signal loss, in
                                                         symbols
 ====================  ======  ===============  =======  ====================================
 

@@ -14,6 +14,7 @@ interface amq_ctrl_if;
   tap_mask_t live_mask;  // per-tap enables, cursor always live
   logic tr_hold_start;  // one-cycle pulse, starts the timing hold
   logic tr_run;  // timing loop active
+  logic tr_integrate;  // timing frequency may integrate
   logic agc_run;  // AGC may step at full rate
   logic agc_track;  // AGC in tracking behaviour with compensation
   logic blw_run;  // BLW estimator may adapt
@@ -33,7 +34,7 @@ interface amq_ctrl_if;
 
   modport seq(
       output state, output gear, output strobe, output adapt_eq, output adapt_level,
-      output preset_load, output preset_class, output live_mask, output tr_hold_start, output tr_run,
+      output preset_load, output preset_class, output live_mask, output tr_hold_start, output tr_run, output tr_integrate,
       output agc_run, output agc_track, output blw_run, output init, output cells_free,
       output dec_enable,
       input signal_detect, input agc_settled, input agc_step, input run_active, input blw_fast,
@@ -55,7 +56,8 @@ interface amq_ctrl_if;
       output burst, output order_violation);
 
   modport tr(
-      input state, input gear, input tr_hold_start, input tr_run, input preset_load,
+      input state, input gear, input tr_hold_start, input tr_run, input tr_integrate,
+      input preset_load,
       input preset_class, input init, input run_active);
 
   modport rfi(

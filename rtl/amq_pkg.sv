@@ -365,7 +365,7 @@ package amq_pkg;
       activity_dwell: 16'd2048,
       activity_min: 12'd256,
       order_limit: 12'd64,
-      loss_dwell: 20'd49152,
+      loss_dwell: 20'd81920,
       agc_target: 8'd18,
       agc_deadband: 8'd3,
       agc_track_deadband: 8'd10,

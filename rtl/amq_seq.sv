@@ -367,6 +367,11 @@ module amq_seq
   assign ctrl.preset_class = cable_class;
   assign ctrl.live_mask = live_mask;
   assign ctrl.tr_run = adapting_state || (state == ST_MANUAL);
+
+  // Integrate the timing frequency in BLIND only while the MSE is below the
+  // handover threshold. Above it the decisions make the phase slip, and the
+  // integrator would follow the slips.
+  assign ctrl.tr_integrate = (state != ST_BLIND) || dwell_condition;
   assign ctrl.agc_run = state == ST_AGC;
   assign ctrl.agc_track = agc_track;
   assign ctrl.blw_run = adapting_state && regbus.cfg.blw_en;

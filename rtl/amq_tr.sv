@@ -76,10 +76,9 @@ module amq_tr
   // of one level leaves z at zero but the bias term at beta x a on every symbol.
   assign ignore = hold || ctrl.run_active;
 
-  // Keep the frequency in BLIND, where wrong decisions make the phase slip and
-  // an integrator would follow the slips. The proportional path carries the
-  // offset as a phase lag until TRAIN.
-  assign integrate = ctrl.state != ST_BLIND;
+  // Keep the frequency while the sequencer holds it. The proportional path
+  // then carries the offset as a phase lag.
+  assign integrate = ctrl.tr_integrate;
 
   // Load beta from the preset or a software write, preset first
   assign beta_write = regbus.tap_write && (regbus.tap_index == TAP_INDEX_W'(TAP_BETA));

@@ -583,6 +583,6 @@
 /* LOSS_DWELL (RW) */
 #define AMQ_LOSS_DWELL_DWELL_SHIFT                   0u
 #define AMQ_LOSS_DWELL_DWELL_MASK                    0x000FFFFFu
-#define AMQ_LOSS_DWELL_RESET                         0x0000C000u
+#define AMQ_LOSS_DWELL_RESET                         0x00014000u
 
 #endif

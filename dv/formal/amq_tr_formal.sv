@@ -14,6 +14,7 @@ module amq_tr_formal
     input gear_e                     gear,
     input logic                      tr_hold_start,
     input logic                      tr_run,
+    input logic                      tr_integrate,
     input logic                      preset_load,
     input logic    [    CLASS_W-1:0] preset_class,
     input logic                      init,
@@ -63,6 +64,7 @@ module amq_tr_formal
   assign ctrl.gear          = gear;
   assign ctrl.tr_hold_start = tr_hold_start;
   assign ctrl.tr_run        = tr_run;
+  assign ctrl.tr_integrate  = tr_integrate;
   assign ctrl.preset_load   = preset_load;
   assign ctrl.preset_class  = preset_class;
   assign ctrl.init          = init;
