@@ -310,7 +310,10 @@ Signal detect refers the window's mean magnitude to the line by the gain code,
 so that a raised gain cannot fake a signal. It asserts at the end of the first
 window in which mean · 256 · 10^(-(``pga_gain`` - 12)/20) is at least
 ``SD_THRESHOLD``, and deasserts once consecutive windows below the threshold
-span at least ``SD_DWELL`` symbols. Signal loss is the deassertion in any state
+span at least ``SD_DWELL`` symbols. A run held at 0 for the longest run of
+1,024 symbols can make up to five windows of 256 symbols read low, because the
+windows at its edges are only partly filled, so the reset value of 2,048
+symbols is longer than those 1,280. Signal loss is the deassertion in any state
 other than IDLE.
 
 Baseline wander correction subtracts an estimate b from the sample at the
@@ -850,7 +853,7 @@ AGC_WINDOW            3:0     WINDOW           8        window of 2^WINDOW symbo
 AGC_WINDOW            7:4     SETTLE           4        windows without a step
 AGC_CLIP              7:0     LIMIT            4        clipped samples per window
 SD_THRESHOLD          15:0    THRESHOLD        1024     line-referred mean, 1/256 code
-SD_DWELL              15:0    DWELL            1024     symbols
+SD_DWELL              15:0    DWELL            2048     symbols
 ERASE_ABS             12:0    THRESHOLD        512      0.5 full scale
 ERASE_CFG             3:0     RATIO            6        multiple of the running RMS
 ERASE_CFG             15:8    GUARD            8        symbols after an erasure

@@ -373,7 +373,7 @@ package amq_pkg;
       agc_settle: 4'd4,
       agc_clip_limit: 8'd4,
       sd_threshold: 16'd1024,
-      sd_dwell: 16'd1024,
+      sd_dwell: 16'd2048,
       erase_abs: 13'd512,
       erase_ratio: 4'd6,
       erase_guard: 8'd8,

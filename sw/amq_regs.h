@@ -497,7 +497,7 @@
 /* SD_DWELL (RW) */
 #define AMQ_SD_DWELL_DWELL_SHIFT                     0u
 #define AMQ_SD_DWELL_DWELL_MASK                      0x0000FFFFu
-#define AMQ_SD_DWELL_RESET                           0x00000400u
+#define AMQ_SD_DWELL_RESET                           0x00000800u
 
 /* ERASE_ABS (RW) */
 #define AMQ_ERASE_ABS_THRESHOLD_SHIFT                0u
