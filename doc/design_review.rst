@@ -112,3 +112,30 @@ is in the known-issues list of the README.
      - Lock hysteresis reports lock for a fading tone below the detection threshold.
      - A retention flag keeps the cell on the tone, and lock is reported only while \|w\|² is at or above the detection threshold.
      - ``top/tone_lock_invariant``, the tone cell proof of ``make formal``
+
+Second round
+------------
+
+The plan was changed for the misses measured on the first implementation, and
+a reviewer with no part in the changes worked cases through them. The rows
+below cover the timing and signal-loss changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 35 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R15
+     - high
+     - Far end unplugged with two tones keyed: the cells cancel them, every decision is 0, the MSE looks good and an all-zero stream breaks no MLT-3 rule, so the link reaches and holds TRACK. A loss dwell shorter than tone acquisition would also drop a live link while a radio is acquired.
+     - TRAIN and TRACK are entered only after a window with a normal share of outer decisions and few MLT-3 order violations. Bad windows that add up to ``LOSS_DWELL`` (reset 81,920 symbols, longer than tone acquisition and the alarm dwell) in TRAIN, TRACK or MANUAL are signal loss.
+     - ``top/loops_dead_cable_tones``, ``top/loops_dead_cable_tones_early``, ``top/loops_dead_cable_tones_uncancelled``, ``top/loops_tones_live_100m``
+   * - B1
+     - high
+     - 100 m at -200 ppm and 95 % amplitude: in BLIND many decisions are wrong, the phase slips and the frequency register follows the slips, sometimes to the wrong sign, so every class times out and the link does not lock within 250,000 symbols.
+     - The frequency register integrates in BLIND only while the MSE is below ``MSE_HANDOVER``. Otherwise the proportional path carries the offset as a phase lag. The startup schedule of four classes fits the budget with 39,198 symbols to spare.
+     - ``top/startup_100m_*`` at ±200 ppm and 95 % and 105 % amplitude, five seeds each

@@ -220,8 +220,12 @@ held at any level, 0 included, has no violation.
 
 The valid symbols of the broadcast are counted in back-to-back windows of
 ``ACTIVITY.DWELL`` symbols, which restart in IDLE and AGC. A window is good
-when it holds at least ``ACTIVITY.MINIMUM`` decisions of +1 or -1 and at most
-``ORDER_LIMIT`` order violations, and bad otherwise. The reset window of 2,048
+when it holds at least ``ACTIVITY.MINIMUM`` and at most ``ACTIVITY_MAX``
+decisions of +1 or -1 and at most ``ORDER_LIMIT`` order violations, and bad
+otherwise. The maximum rejects a stream of outer decisions only, which the
+equalizer and the BLW estimate can make of tones alone (a DC offset that holds
+every decision at one level), while a frame with the longest run at +1 or -1
+still leaves about a quarter of the window at 0. The reset window of 2,048
 symbols is twice the longest run of one level, so a run of 0 leaves at least
 half of every window to the normal share of outer decisions (about one half).
 BLIND to TRAIN and TRAIN to TRACK need the last complete window to be good.
@@ -243,7 +247,7 @@ because heavy noise on a live link breaks the order as often as uncancelled
 tones do, and such a link must retrain rather than drop. A dead cable with
 uncancelled tones therefore leaves TRACK by the retrain, within
 ``ALARM_DWELL`` of the MSE rise, and BLIND cannot hand over, because the tones
-give either too few outer decisions, too many violations, or no MSE below
+give too few or too many outer decisions, too many violations, or no MSE below
 ``MSE_HANDOVER``. Note that the equalizer can adapt to uncancelled tones until
 their sliced waveform keeps the MLT-3 order (a slow sinusoid passes through 0
 between its outer levels), so the order check alone does not catch them.
@@ -760,6 +764,7 @@ Offset  Name                   Access  Contents
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
 0x320   ORDER_LIMIT            RW      [11:0] MLT-3 order violations per window
 0x324   LOSS_DWELL             RW      [19:0] signal loss dwell in symbols
+0x328   ACTIVITY_MAX           RW      [11:0] most outer decisions per window
 ======  =====================  ======  ================================================
 
 Fields
@@ -875,6 +880,8 @@ ORDER_LIMIT           11:0    LIMIT            64       most order violations in
                                                         window
 LOSS_DWELL            19:0    DWELL            81920    bad windows before signal loss, in
                                                         symbols
+ACTIVITY_MAX          11:0    MAXIMUM          1792     most +1 and -1 decisions in a good
+                                                        window
 ====================  ======  ===============  =======  ====================================
 
 Interrupts

@@ -190,6 +190,7 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_REST = 12'h2EC;
   localparam logic [APB_ADDR_W-1:0] REG_ORDER_LIMIT = 12'h320;
   localparam logic [APB_ADDR_W-1:0] REG_LOSS_DWELL = 12'h324;
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVITY_MAX = 12'h328;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -276,6 +277,7 @@ package amq_pkg;
     logic [CLASS_W-1:0] class_forced;
     logic [15:0] activity_dwell;
     logic [ORDER_COUNT_W-1:0] activity_min;
+    logic [ORDER_COUNT_W-1:0] activity_max;
     logic [ORDER_COUNT_W-1:0] order_limit;
     logic [DWELL_W-1:0] loss_dwell;
     // AGC and signal detect
@@ -364,6 +366,7 @@ package amq_pkg;
       class_forced: 2'd0,
       activity_dwell: 16'd2048,
       activity_min: 12'd256,
+      activity_max: 12'd1792,
       order_limit: 12'd64,
       loss_dwell: 20'd81920,
       agc_target: 8'd18,

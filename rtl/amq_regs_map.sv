@@ -575,6 +575,12 @@ module amq_regs_map
         config_next.order_limit = write_word[11:0];
       end
 
+      REG_ACTIVITY_MAX: begin
+        read_word[11:0] = config_q.activity_max;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.activity_max = write_word[11:0];
+      end
+
       REG_LOSS_DWELL: begin
         read_word[DWELL_W-1:0] = config_q.loss_dwell;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);

@@ -83,6 +83,7 @@ module amq_seq
       .violation  (ctrl.order_violation),
       .dwell      (regbus.cfg.activity_dwell),
       .minimum    (regbus.cfg.activity_min),
+      .maximum    (regbus.cfg.activity_max),
       .order_limit(regbus.cfg.order_limit),
       .loss_dwell (regbus.cfg.loss_dwell),
       .activity_ok(activity_ok),

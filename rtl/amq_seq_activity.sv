@@ -11,6 +11,7 @@ module amq_seq_activity
     input  logic                     violation,
     input  logic [             15:0] dwell,
     input  logic [ORDER_COUNT_W-1:0] minimum,
+    input  logic [ORDER_COUNT_W-1:0] maximum,
     input  logic [ORDER_COUNT_W-1:0] order_limit,
     input  logic [      DWELL_W-1:0] loss_dwell,
     output logic                     activity_ok,
@@ -41,9 +42,9 @@ module amq_seq_activity
 
   assign outer_symbol = symbol != SYM_ZERO;
 
-  // Stop the outer count at the minimum and the violation count one above the
-  // limit, which is all the window needs to know
-  assign outer_count_next = (outer_symbol && (outer_count < minimum)) ?
+  // Stop the outer count one above the maximum and the violation count one
+  // above the limit, which is all the window needs to know
+  assign outer_count_next = (outer_symbol && (outer_count <= maximum) && !(&outer_count)) ?
       outer_count + ORDER_COUNT_W'(1) : outer_count;
   assign violation_count_next =
       (violation && (violation_count <= order_limit) && !(&violation_count)) ?
@@ -52,7 +53,8 @@ module amq_seq_activity
   // End the window on its last symbol, a dwell of 0 acts as 1
   assign symbol_count_plus = symbol_count + 16'd1;
   assign window_end = valid && !clear && (symbol_count_plus >= dwell);
-  assign window_bad = (outer_count_next < minimum) || (violation_count_next > order_limit);
+  assign window_bad = (outer_count_next < minimum) || (outer_count_next > maximum) ||
+      (violation_count_next > order_limit);
 
   assign clear_needed = clear && ((symbol_count != '0) || (outer_count != '0) ||
                                   (violation_count != '0) || (bad_span != '0) || activity_ok ||

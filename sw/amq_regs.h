@@ -74,6 +74,7 @@
 #define AMQ_REG_ACQ_REST                             0x2ECu
 #define AMQ_REG_ORDER_LIMIT                          0x320u
 #define AMQ_REG_LOSS_DWELL                           0x324u
+#define AMQ_REG_ACTIVITY_MAX                         0x328u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -584,5 +585,10 @@
 #define AMQ_LOSS_DWELL_DWELL_SHIFT                   0u
 #define AMQ_LOSS_DWELL_DWELL_MASK                    0x000FFFFFu
 #define AMQ_LOSS_DWELL_RESET                         0x00014000u
+
+/* ACTIVITY_MAX (RW) */
+#define AMQ_ACTIVITY_MAX_MAXIMUM_SHIFT               0u
+#define AMQ_ACTIVITY_MAX_MAXIMUM_MASK                0x00000FFFu
+#define AMQ_ACTIVITY_MAX_RESET                       0x00000700u
 
 #endif

@@ -24,6 +24,7 @@ module amq_dfe_checker
     input logic                        bcast_adapt_ok,
     input level_t                      bcast_level,
     input logic                        burst,
+    input logic                        order_violation,
     input logic                        preset_load,
     input logic      [    CLASS_W-1:0] preset_class,
     input logic                        tap_write,
@@ -47,6 +48,9 @@ module amq_dfe_checker
   logic                              level_used;
   logic    [DFE_TAPS-1:0]            step_down;
   logic    [DFE_TAPS-1:0][DFE_W-1:0] coef_packed;
+  int                                order_previous;
+  int                                order_outer;
+  logic                              order_expected;
 
   // Count cycles since reset, saturating
   always_ff @(posedge clk) begin
@@ -240,6 +244,29 @@ module amq_dfe_checker
       init && !preset_load && !(tap_write && tap_index == TAP_INDEX_W'(TAP_LEVEL))
       |=> level == level_t'(1 << (LEVEL_FRAC - 1)));
 
+  // Model the MLT-3 order rule on the broadcast: an outer level right after the
+  // opposite one, or after zeros that follow the same one
+  always_comb begin
+    order_expected = 1'b0;
+    if (bcast_valid && (bcast_symbol != SYM_ZERO)) begin
+      if (order_previous != 0) order_expected = int'(bcast_symbol) == -order_previous;
+      else order_expected = int'(bcast_symbol) == order_outer;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !bcast_valid) begin
+      order_previous <= 0;
+      order_outer    <= 0;
+    end else begin
+      order_previous <= int'(bcast_symbol);
+      if (bcast_symbol != SYM_ZERO) order_outer <= int'(bcast_symbol);
+    end
+  end
+
+  a_order_violation :
+  assert property (@(posedge clk) disable iff (!rst_n) order_violation == order_expected);
+
 endmodule
 
 bind amq_dfe amq_dfe_checker u_dfe_checker (
@@ -264,6 +291,7 @@ bind amq_dfe amq_dfe_checker u_dfe_checker (
     .bcast_adapt_ok (dec.adapt_ok),
     .bcast_level    (dec.level),
     .burst          (ctrl.burst),
+    .order_violation(ctrl.order_violation),
     .preset_load    (ctrl.preset_load),
     .preset_class   (ctrl.preset_class),
     .tap_write      (regbus.tap_write),

@@ -242,6 +242,9 @@ static const struct header_register registers[] = {
     {"LOSS_DWELL", AMQ_REG_LOSS_DWELL,
      AMQ_LOSS_DWELL_DWELL_MASK,
      1, AMQ_LOSS_DWELL_RESET},
+    {"ACTIVITY_MAX", AMQ_REG_ACTIVITY_MAX,
+     AMQ_ACTIVITY_MAX_MAXIMUM_MASK,
+     1, AMQ_ACTIVITY_MAX_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
