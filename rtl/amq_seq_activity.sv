@@ -3,19 +3,19 @@
 module amq_seq_activity
   import amq_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     clear,
-    input  logic                     valid,
-    input  symbol_t                  symbol,
-    input  logic                     violation,
-    input  logic [             15:0] dwell,
-    input  logic [ORDER_COUNT_W-1:0] minimum,
-    input  logic [ORDER_COUNT_W-1:0] maximum,
-    input  logic [ORDER_COUNT_W-1:0] order_limit,
-    input  logic [      DWELL_W-1:0] loss_dwell,
-    output logic                     activity_ok,
-    output logic                     loss
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clear,
+    input  logic                        valid,
+    input  symbol_t                     symbol,
+    input  logic                        violation,
+    input  logic    [             15:0] dwell,
+    input  logic    [ORDER_COUNT_W-1:0] minimum,
+    input  logic    [ORDER_COUNT_W-1:0] maximum,
+    input  logic    [ORDER_COUNT_W-1:0] order_limit,
+    input  logic    [      DWELL_W-1:0] loss_dwell,
+    output logic                        activity_ok,
+    output logic                        loss
 );
 
   localparam int SPAN_W = DWELL_W + 1;
@@ -33,10 +33,10 @@ module amq_seq_activity
   logic                     clear_needed;
   logic                     count_enable;
 
-  logic [     DWELL_W-1:0] bad_span;
-  logic [      SPAN_W-1:0] bad_span_sum;
-  logic [     DWELL_W-1:0] bad_span_next;
-  logic [     DWELL_W-1:0] loss_limit;
+  logic [      DWELL_W-1:0] bad_span;
+  logic [       SPAN_W-1:0] bad_span_sum;
+  logic [      DWELL_W-1:0] bad_span_next;
+  logic [      DWELL_W-1:0] loss_limit;
   logic                     span_enable;
   logic                     result_enable;
 

@@ -30,6 +30,7 @@ module amq_seq_checker
     input mse_t                    mse,
     input mse_t                    mse_alarm,
     input logic      [DWELL_W-1:0] alarm_dwell,
+    input logic      [DWELL_W-1:0] blind_timeout,
     // activity
     input logic                    activity_ok,
     input logic                    activity_loss,
@@ -59,37 +60,44 @@ module amq_seq_checker
     endcase
   endfunction
 
-  state_e                previous_state;
-  logic                  previous_restart;
-  logic                  previous_timeout;
-  logic                  previous_activity_ok;
-  logic                  previous_prune_pass;
-  logic                  previous_check_fail;
-  logic                  previous_prune_en;
-  tap_mask_t             previous_live_mask;
-  logic                  entered_idle;
-  logic                  entered_blind;
-  logic                  entered_track;
-  logic                  left_track;
+  state_e                  previous_state;
+  logic                    previous_restart;
+  logic                    previous_timeout;
+  logic                    previous_activity_ok;
+  logic                    previous_prune_pass;
+  logic                    previous_check_fail;
+  logic                    previous_prune_en;
+  tap_mask_t               previous_live_mask;
+  logic                    entered_idle;
+  logic                    entered_blind;
+  logic                    entered_track;
+  logic                    left_track;
 
   // Alarm run and its bound
-  logic      [DWELL_W:0] alarm_run;
-  logic      [DWELL_W:0] alarm_run_plus;
-  logic      [DWELL_W:0] alarm_limit;
-  logic                  alarm_condition;
-  logic                  alarm_due;
+  logic      [  DWELL_W:0] alarm_run;
+  logic      [  DWELL_W:0] alarm_run_plus;
+  logic      [  DWELL_W:0] alarm_limit;
+  logic                    alarm_condition;
+  logic                    alarm_due;
+
+  // Cycles of one round of BLIND classes
+  logic      [DWELL_W+2:0] round_count;
+  logic      [DWELL_W+2:0] round_bound;
+  logic      [DWELL_W+2:0] round_timeout;
+  logic      [DWELL_W-1:0] previous_blind_timeout;
+  logic                    round_reconfigured;
 
   // Prune window, counted here from the disturbances themselves
-  logic      [     15:0] hold_count;
-  logic                  window_void;
-  logic                  window_clean;
-  logic      [DWELL_W:0] clean_count;
-  logic      [DWELL_W:0] clean_count_plus;
-  logic      [DWELL_W:0] window_limit;
-  logic      [  MSE_W:0] pass_limit;
-  tap_mask_t             pruned_taps;
-  tap_mask_t             taps_back;
-  logic                  stays_in_policy;
+  logic      [       15:0] hold_count;
+  logic                    window_void;
+  logic                    window_clean;
+  logic      [  DWELL_W:0] clean_count;
+  logic      [  DWELL_W:0] clean_count_plus;
+  logic      [  DWELL_W:0] window_limit;
+  logic      [    MSE_W:0] pass_limit;
+  tap_mask_t               pruned_taps;
+  tap_mask_t               taps_back;
+  logic                    stays_in_policy;
 
   // Keep the previous cycle
   always_ff @(posedge clk) begin
@@ -102,6 +110,27 @@ module amq_seq_checker
     previous_prune_en    <= prune_en;
     previous_live_mask   <= live_mask;
   end
+
+  // Count a BLIND round, four timeouts at most with a timeout of 0 acting as 1
+  assign round_timeout = (blind_timeout == '0) ? (DWELL_W + 3)'(1) : (DWELL_W + 3)'(blind_timeout);
+  assign round_bound   = round_timeout << 2;
+
+  always_ff @(posedge clk) begin
+    previous_blind_timeout <= blind_timeout;
+    if (!rst_n || (state != ST_BLIND)) begin
+      round_count <= '0;
+      round_reconfigured <= 1'b0;
+    end else begin
+      round_count <= round_count + 1'b1;
+      if (blind_timeout != previous_blind_timeout) round_reconfigured <= 1'b1;
+    end
+  end
+
+  // Skip a round in which software changed the timeout
+  a_blind_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_BLIND) && !round_reconfigured && (blind_timeout == previous_blind_timeout)
+        |-> round_count < round_bound);
 
   assign entered_idle = (state == ST_IDLE) && ((previous_state != ST_IDLE) || previous_restart);
   assign entered_blind = (state == ST_BLIND) && (previous_state != ST_BLIND);
@@ -290,8 +319,9 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .mse              (regbus.mse),
     .mse_alarm        (regbus.cfg.mse_alarm),
     .alarm_dwell      (regbus.cfg.alarm_dwell),
+    .blind_timeout    (regbus.cfg.blind_timeout),
     .activity_ok      (activity_ok),
-    .activity_loss     (activity_loss),
+    .activity_loss    (activity_loss),
     .prune_en         (regbus.cfg.prune_en),
     .live_mask        (ctrl.live_mask),
     .prune_pass       (prune_pass),

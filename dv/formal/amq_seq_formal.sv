@@ -28,22 +28,22 @@ module amq_seq_formal
   amq_ctrl_if ctrl ();
   amq_reg_if regbus ();
 
-  logic               lock;
-  logic               armed;
-  logic               unused_lock;
-  state_e             state;
-  state_e             state_last;
-  logic               alarm_condition;
-  logic   [DWELL_W:0] alarm_run;
-  logic   [DWELL_W:0] alarm_run_plus;
-  logic   [DWELL_W:0] alarm_limit;
-  logic               alarm_due;
-  logic               alarm_due_last;
-  logic               idle_cause;
-  logic               idle_cause_last;
-  logic               loss_due;
-  logic               loss_due_last;
-  logic               idle_quiet_last;
+  logic                 lock;
+  logic                 armed;
+  logic                 unused_lock;
+  state_e               state;
+  state_e               state_last;
+  logic                 alarm_condition;
+  logic   [  DWELL_W:0] alarm_run;
+  logic   [  DWELL_W:0] alarm_run_plus;
+  logic   [  DWELL_W:0] alarm_limit;
+  logic                 alarm_due;
+  logic                 alarm_due_last;
+  logic                 idle_cause;
+  logic                 idle_cause_last;
+  logic                 loss_due;
+  logic                 loss_due_last;
+  logic                 idle_quiet_last;
   logic   [DWELL_W-1:0] timeout_last;
   logic   [DWELL_W-1:0] timeout;
   logic   [DWELL_W+2:0] round_count;
@@ -52,26 +52,26 @@ module amq_seq_formal
   logic   [CLASS_W-1:0] round_index;
 
   // Drive the unit's inputs from free signals
-  assign dec.valid          = dec_valid;
-  assign dec.symbol         = dec_symbol;
-  assign dec.slicer_in      = '0;
-  assign dec.error          = '0;
-  assign dec.erase          = 1'b0;
-  assign dec.adapt_ok       = 1'b0;
-  assign dec.level          = '0;
-  assign ctrl.signal_detect = signal_detect;
-  assign ctrl.agc_settled   = agc_settled;
-  assign ctrl.agc_step      = agc_step;
-  assign ctrl.run_active    = run_active;
-  assign ctrl.blw_fast      = blw_fast;
-  assign ctrl.burst         = burst;
+  assign dec.valid            = dec_valid;
+  assign dec.symbol           = dec_symbol;
+  assign dec.slicer_in        = '0;
+  assign dec.error            = '0;
+  assign dec.erase            = 1'b0;
+  assign dec.adapt_ok         = 1'b0;
+  assign dec.level            = '0;
+  assign ctrl.signal_detect   = signal_detect;
+  assign ctrl.agc_settled     = agc_settled;
+  assign ctrl.agc_step        = agc_step;
+  assign ctrl.run_active      = run_active;
+  assign ctrl.blw_fast        = blw_fast;
+  assign ctrl.burst           = burst;
   assign ctrl.order_violation = order_violation;
-  assign ctrl.cell_pullin   = cell_pullin;
-  assign regbus.cfg         = cfg;
-  assign regbus.restart     = restart;
-  assign regbus.mse         = mse;
-  assign regbus.level       = level;
-  assign regbus.pga_gain    = pga_gain;
+  assign ctrl.cell_pullin     = cell_pullin;
+  assign regbus.cfg           = cfg;
+  assign regbus.restart       = restart;
+  assign regbus.mse           = mse;
+  assign regbus.level         = level;
+  assign regbus.pga_gain      = pga_gain;
 
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_ffe
     assign regbus.ffe_coef[k] = ffe_coef_flat[k*COEF_W+:COEF_W];
@@ -115,7 +115,7 @@ module amq_seq_formal
 
   // Count the cycles of one round of BLIND classes. BLIND_TIMEOUT is held
   // constant, so the round ends within four timeouts of its start.
-  assign timeout     = (cfg.blind_timeout == '0) ? DWELL_W'(1) : cfg.blind_timeout;
+  assign timeout = (cfg.blind_timeout == '0) ? DWELL_W'(1) : cfg.blind_timeout;
   assign round_bound = (DWELL_W + 3)'(timeout) << 2;
   assign round_index = u_seq.cable_class - u_seq.first_class;
   assign round_start = (round_index[1] ? ((DWELL_W + 3)'(timeout) << 1) : '0) +

@@ -39,17 +39,17 @@ module amq_tr_formal
 `endif
   localparam int COUNT_W = $clog2(2 * PI_RESET_CYCLES + 1);
 
-  logic [   PI_W-1:0] pi_code;
-  logic [   PI_W-1:0] code_last;
-  logic [   PI_W-1:0] code_change;
-  logic               started;
-  logic               first_reset;
-  logic [COUNT_W-1:0] reset_cycles;
-  logic               jump;
-  logic               jumped;
-  logic [COUNT_W-1:0] walk;
+  logic [           PI_W-1:0] pi_code;
+  logic [           PI_W-1:0] code_last;
+  logic [           PI_W-1:0] code_change;
+  logic                       started;
+  logic                       first_reset;
+  logic [        COUNT_W-1:0] reset_cycles;
+  logic                       jump;
+  logic                       jumped;
+  logic [        COUNT_W-1:0] walk;
   logic [PI_RESET_CYCLES-1:0] filled;
-  logic [   PI_W-1:0] distance;
+  logic [           PI_W-1:0] distance;
 
   // Drive the unit's inputs from free signals
   assign sample.x           = x;
@@ -109,8 +109,7 @@ module amq_tr_formal
 
   // Stages of the reset shift register that this reset has filled, and the
   // distance of the code from 0 along the shorter way
-  assign filled = (walk >= COUNT_W'(PI_RESET_CYCLES)) ? '1 :
-      ((PI_RESET_CYCLES'(1) << walk) - 1'b1);
+  assign filled = (walk >= COUNT_W'(PI_RESET_CYCLES)) ? '1 : ((PI_RESET_CYCLES'(1) << walk) - 1'b1);
   assign distance = pi_code[PI_W-1] ? -pi_code : pi_code;
 
   assign code_change = pi_code - code_last;
