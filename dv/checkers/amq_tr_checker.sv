@@ -33,6 +33,7 @@ module amq_tr_checker
 
   logic                        running;
   logic                        started;
+  logic                        first_reset;
   logic                        rst_n_last;
   logic        [     PI_W-1:0] code_last;
   logic        [     PI_W-1:0] code_change;
@@ -55,10 +56,14 @@ module amq_tr_checker
   assign beta_write = tap_write && tap_index == TAP_INDEX_W'(TAP_BETA);
 
   // Keep last cycle's values from the first edge on, reset or not
-  initial started = 1'b0;
+  initial begin
+    started     = 1'b0;
+    first_reset = 1'b1;
+  end
 
   always @(posedge clk) begin
     started        <= 1'b1;
+    if (rst_n) first_reset <= 1'b0;
     rst_n_last     <= rst_n;
     code_last      <= pi_code;
     interval_last  <= interval;
@@ -68,7 +73,9 @@ module amq_tr_checker
 
   assign code_change = pi_code - code_last;
   assign code_known = started && !$isunknown(code_last) && !$isunknown(pi_code);
-  assign code_step_legal = code_change inside {PI_W'(0), PI_W'(1), {PI_W{1'b1}}};
+  // Allow the one power-up jump to 0 inside the first reset
+  assign code_step_legal = (code_change inside {PI_W'(0), PI_W'(1), {PI_W{1'b1}}}) ||
+      (first_reset && !rst_n_last && (pi_code == '0));
 
   // Count cycles since pi_code last moved outside reset
   always @(posedge clk) begin
