@@ -62,7 +62,7 @@ module amq_tr_checker
   end
 
   always @(posedge clk) begin
-    started        <= 1'b1;
+    started <= 1'b1;
     if (rst_n) first_reset <= 1'b0;
     rst_n_last     <= rst_n;
     code_last      <= pi_code;
