@@ -62,13 +62,13 @@ module amq_tr_checker
   end
 
   always @(posedge clk) begin
-    started <= 1'b1;
-    if (rst_n) first_reset <= 1'b0;
+    started        <= 1'b1;
     rst_n_last     <= rst_n;
     code_last      <= pi_code;
     interval_last  <= interval;
     lead_last      <= lead;
     frequency_last <= frequency;
+    if (rst_n) first_reset <= 1'b0;
   end
 
   assign code_change = pi_code - code_last;
