@@ -75,7 +75,7 @@ The test command of the continuous integration is `make ci`. It needs Python
   second-order PLL) and a 64-bin windowed Goertzel scan that hands tones to
   free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
-  retrain on an MSE alarm, a decision activity check, tracking decimation and
+  retrain on an MSE alarm, a decision activity and MLT-3 order check, tracking decimation and
   a prune pass with a guarded check window.
 - APB4 registers with byte strobes, error responses, W1C interrupts, sticky
   saturation flags, software tap write and shadow capture.
@@ -91,12 +91,12 @@ are those of the customer's requirements.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation and pruning | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.61 dB against a bound of -23.98 dB (0.37 dB), transformer off | `make test`: `top/accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz | `make test`: `top/ser_100m` |
-| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | 15,074 to 37,143 symbols on 22 of 23 runs (cables 1 m to 100 m and two loss variants, ±200 ppm, amplitude ±5 %); 100 m at -200 ppm and -5 % does not lock | `make test`: `top/startup_*` |
+| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every run locks. Worst lock per cable: 100 m 47,483 symbols (24 runs: ±200 ppm, amplitude 95 % and 105 %, six seeds each), 90 m loss variant 34,335, 50 m 28,752, 30 m loss variant 18,028, 10 m 17,082, 1 m 17,398 (six runs each, ±200 ppm, three seeds). Worst case of the startup schedule: 210,802 symbols | `make test`: `top/startup_*`, seeds swept with `+SEED`, `+PPM` and `+AMPLITUDE` |
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m); one 100 m seed of three reaches 22.5 and 21.5 dB | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
 | At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 18 taps live (target missed); updates per symbol: strobe 0.0625, FFE 0.0625, DFE 0.030, level 0.031, BLW 0.0625 (each loop updates on its strobe only) | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
 | 90 % line and branch coverage | 97.9 % of lines, 95.7 % of branches, 32 of 32 cover points | `make coverage` |
-| Formal properties | retrain and signal-loss bounds, FFE latency in every pruning state, one PI code per cycle, tone lock only above the threshold: all proved | `make formal` |
+| Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold: all proved | `make formal` |
 
 ## Known issues
 
