@@ -75,8 +75,8 @@ The test command of the continuous integration is `make ci`. It needs Python
   second-order PLL) and a 64-bin windowed Goertzel scan that hands tones to
   free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
-  retrain on an MSE alarm, a decision activity and MLT-3 order check, tracking decimation and
-  a prune pass with a guarded check window.
+  retrain on an MSE alarm, a decision activity and MLT-3 order check,
+  tracking decimation and a prune pass with a guarded check window.
 - APB4 registers with byte strobes, error responses, W1C interrupts, sticky
   saturation flags, software tap write and shadow capture.
 
