@@ -209,8 +209,8 @@ entry into TRACK and on every prune pass that powers a tap down.
 
 The sequencer also checks that the decisions look like a live MLT-3 line,
 because a dead cable that still picks up tones can give a good MSE. Cancelled
-tones leave decisions of 0 only, and uncancelled tones give outer decisions in
-an order that MLT-3 never produces. The DFE checks the order of the decisions
+tones leave decisions of 0 only, and uncancelled tones mostly give outer
+decisions in an order that MLT-3 never produces. The DFE checks the order of the decisions
 on the broadcast. A decision is an order violation when it is +1 or -1 and
 either the previous decision is the opposite level, or the previous decision
 is 0 and the last nonzero decision before it is the same level. The previous
@@ -252,24 +252,24 @@ give too few or too many outer decisions, too many violations, or no MSE below
 their sliced waveform keeps the MLT-3 order (a slow sinusoid passes through 0
 between its outer levels), so the order check alone does not catch them.
 
+The update strobe marks the symbols on which coefficients may update. It comes
+on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
+TRACK. After that it comes on the first symbol and then on one symbol in
+``DECIM.DECIM`` (a value of 0 acts as 1).
+
 Startup schedule
 ~~~~~~~~~~~~~~~~
 
 From signal detect, the AGC steps at most 19 times from its reset code and then
 needs ``AGC_WINDOW.SETTLE`` windows without a step, at most 23 windows of 256
-symbols and six samples after each step (6,002 symbols) with the reset values. Each class then gets up to
-``BLIND_TIMEOUT`` symbols of BLIND, and TRAIN takes at least ``LOCK_DWELL``
+symbols and six samples after each step (6,002 symbols) with the reset values.
+Each class then gets up to ``BLIND_TIMEOUT`` symbols of BLIND, and TRAIN takes at least ``LOCK_DWELL``
 symbols. The class of the settled gain code is tried first. In the worst case
 the fourth class hands over at the end of its timeout, which gives
 6,002 + 4 · 49,152 + 8,192 = 210,802 symbols from signal detect to ``lock``
 with the reset values, against the budget of 250,000 symbols. The remaining
 39,198 symbols cover TRAIN beyond its dwell. After the fourth class the
 sequencer returns to AGC and starts a new round.
-
-The update strobe marks the symbols on which coefficients may update. It comes
-on every symbol outside TRACK and during the first ``SETTLE_DWELL`` symbols of
-TRACK. After that it comes on the first symbol and then on one symbol in
-``DECIM.DECIM`` (a value of 0 acts as 1).
 
 Front end
 ---------
