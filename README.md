@@ -113,6 +113,7 @@ not fail `make ci`, and below.
 | `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
 | `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
 | `top/tone_am_bursts_s2` | Amplitude-modulated tones with bursts (second seed): one tone gets no cell and the other reaches 18.2 dB. |
+| `top/loops_dead_cable_tones` | The test still bounds signal loss by two activity windows (4,117 symbols). The specification now holds bad windows for `LOSS_DWELL`, so signal loss comes at 83,054 symbols against the specified bound of 83,984. |
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
