@@ -156,11 +156,13 @@ order. The DFE flags every decision that breaks the order (``amq_dfe_order``).
 A window with too few outer decisions or too many violations is bad. TRAIN and
 TRACK are entered only after a good window, and bad windows that add up to
 the loss dwell in TRAIN or TRACK are signal loss. This catches a dead cable
-that picks up tones, whether the cells cancel them (all decisions 0) or not
-(violations), while the loss dwell outlasts the acquisition of a radio keyed
-next to a live link and the MSE alarm dwell, so a noisy live link retrains
-instead of dropping. A stream of outer decisions only is bad too, because the
-loops can turn tones alone into one held level. The conditions of each transition are given in the interface
+whose tones the cells cancel (all decisions 0). The loss dwell outlasts the
+acquisition of a radio keyed next to a live link and the MSE alarm dwell, so a
+noisy live link retrains instead of dropping, and a dead cable with
+uncancelled tones leaves TRACK by the same retrain. The window check then keeps
+tones alone out of TRAIN. A stream of outer decisions only is bad too, because
+the loops can turn tones alone into one held level. The conditions of each
+transition are given in the interface
 specification, section Operating states.
 
 Reset
