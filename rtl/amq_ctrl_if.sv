@@ -15,6 +15,7 @@ interface amq_ctrl_if;
   tap_mask_t live_mask;  // per-tap enables, cursor always live
   logic tr_hold_start;  // one-cycle pulse, starts the timing hold
   logic tr_run;  // timing loop active
+  logic tr_integrate;  // timing frequency may integrate
   logic agc_run;  // AGC may step at full rate
   logic agc_track;  // AGC in tracking behaviour with compensation
   logic blw_run;  // BLW estimator may adapt
@@ -29,15 +30,17 @@ interface amq_ctrl_if;
   logic run_active;  // fe, run flagged or in hold-off
   logic blw_fast;  // fe, BLW in its fast gear
   logic burst;  // dfe, erasure or guard active
+  logic order_violation;  // dfe, broadcast decision breaks the MLT-3 order
   logic [CELLS-1:0] cell_pullin;  // rfi
 
   modport seq(
       output state, output gear, output eq_gear, output strobe, output adapt_eq, output adapt_level,
       output preset_load, output preset_class, output live_mask, output tr_hold_start, output tr_run,
+      output tr_integrate,
       output agc_run, output agc_track, output blw_run, output init, output cells_free,
       output dec_enable,
       input signal_detect, input agc_settled, input agc_step, input run_active, input blw_fast,
-      input burst, input cell_pullin);
+      input burst, input cell_pullin, input order_violation);
 
   modport fe(
       input state, input gear, input strobe, input agc_run, input agc_track, input blw_run,
@@ -52,10 +55,11 @@ interface amq_ctrl_if;
   modport dfe(
       input state, input gear, input eq_gear, input strobe, input adapt_eq, input adapt_level,
       input preset_load, input preset_class, input live_mask, input init, input dec_enable,
-      output burst);
+      output burst, output order_violation);
 
   modport tr(
-      input state, input gear, input tr_hold_start, input tr_run, input preset_load,
+      input state, input gear, input tr_hold_start, input tr_run, input tr_integrate,
+      input preset_load,
       input preset_class, input init, input run_active);
 
   modport rfi(

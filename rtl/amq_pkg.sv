@@ -78,6 +78,7 @@ package amq_pkg;
   localparam int DWELL_W = 20;
   localparam int SHIFT_W = 5;
   localparam int PRUNE_SHIFT_W = 4;
+  localparam int ORDER_COUNT_W = 12;  // outer decisions and order violations per window
 
   // Presets
   localparam int CLASSES = 4;
@@ -188,6 +189,9 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFG = 12'h2E0;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_DET_THR = 12'h2E4;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_REST = 12'h2EC;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_LIMIT = 12'h320;
+  localparam logic [APB_ADDR_W-1:0] REG_LOSS_DWELL = 12'h324;
+  localparam logic [APB_ADDR_W-1:0] REG_ACTIVITY_MAX = 12'h328;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -275,7 +279,10 @@ package amq_pkg;
     logic class_force;
     logic [CLASS_W-1:0] class_forced;
     logic [15:0] activity_dwell;
-    logic [7:0] activity_min;
+    logic [ORDER_COUNT_W-1:0] activity_min;
+    logic [ORDER_COUNT_W-1:0] activity_max;
+    logic [ORDER_COUNT_W-1:0] order_limit;
+    logic [DWELL_W-1:0] loss_dwell;
     // AGC and signal detect
     logic [7:0] agc_target;
     logic [7:0] agc_deadband;
@@ -363,7 +370,10 @@ package amq_pkg;
       class_force: 1'b0,
       class_forced: 2'd0,
       activity_dwell: 16'd2048,
-      activity_min: 8'd64,
+      activity_min: 12'd256,
+      activity_max: 12'd1792,
+      order_limit: 12'd64,
+      loss_dwell: 20'd81920,
       agc_target: 8'd18,
       agc_deadband: 8'd3,
       agc_track_deadband: 8'd10,
@@ -371,7 +381,7 @@ package amq_pkg;
       agc_settle: 4'd4,
       agc_clip_limit: 8'd4,
       sd_threshold: 16'd1024,
-      sd_dwell: 16'd1024,
+      sd_dwell: 16'd2048,
       erase_abs: 13'd512,
       erase_ratio: 4'd6,
       erase_guard: 8'd8,

@@ -72,6 +72,9 @@
 #define AMQ_REG_ACQ_CFG                              0x2E0u
 #define AMQ_REG_ACQ_DET_THR                          0x2E4u
 #define AMQ_REG_ACQ_REST                             0x2ECu
+#define AMQ_REG_ORDER_LIMIT                          0x320u
+#define AMQ_REG_LOSS_DWELL                           0x324u
+#define AMQ_REG_ACTIVITY_MAX                         0x328u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -464,8 +467,8 @@
 #define AMQ_ACTIVITY_DWELL_SHIFT                     0u
 #define AMQ_ACTIVITY_DWELL_MASK                      0x0000FFFFu
 #define AMQ_ACTIVITY_MINIMUM_SHIFT                   16u
-#define AMQ_ACTIVITY_MINIMUM_MASK                    0x00FF0000u
-#define AMQ_ACTIVITY_RESET                           0x00400800u
+#define AMQ_ACTIVITY_MINIMUM_MASK                    0x0FFF0000u
+#define AMQ_ACTIVITY_RESET                           0x01000800u
 
 /* AGC_TARGET (RW) */
 #define AMQ_AGC_TARGET_TARGET_SHIFT                  0u
@@ -499,7 +502,7 @@
 /* SD_DWELL (RW) */
 #define AMQ_SD_DWELL_DWELL_SHIFT                     0u
 #define AMQ_SD_DWELL_DWELL_MASK                      0x0000FFFFu
-#define AMQ_SD_DWELL_RESET                           0x00000400u
+#define AMQ_SD_DWELL_RESET                           0x00000800u
 
 /* ERASE_ABS (RW) */
 #define AMQ_ERASE_ABS_THRESHOLD_SHIFT                0u
@@ -576,5 +579,20 @@
 #define AMQ_ACQ_REST_REST_SHIFT                      0u
 #define AMQ_ACQ_REST_REST_MASK                       0x0000FFFFu
 #define AMQ_ACQ_REST_RESET                           0x00000400u
+
+/* ORDER_LIMIT (RW) */
+#define AMQ_ORDER_LIMIT_LIMIT_SHIFT                  0u
+#define AMQ_ORDER_LIMIT_LIMIT_MASK                   0x00000FFFu
+#define AMQ_ORDER_LIMIT_RESET                        0x00000040u
+
+/* LOSS_DWELL (RW) */
+#define AMQ_LOSS_DWELL_DWELL_SHIFT                   0u
+#define AMQ_LOSS_DWELL_DWELL_MASK                    0x000FFFFFu
+#define AMQ_LOSS_DWELL_RESET                         0x00014000u
+
+/* ACTIVITY_MAX (RW) */
+#define AMQ_ACTIVITY_MAX_MAXIMUM_SHIFT               0u
+#define AMQ_ACTIVITY_MAX_MAXIMUM_MASK                0x00000FFFu
+#define AMQ_ACTIVITY_MAX_RESET                       0x00000700u
 
 #endif

@@ -30,9 +30,10 @@ module amq_seq_checker
     input mse_t                    mse,
     input mse_t                    mse_alarm,
     input logic      [DWELL_W-1:0] alarm_dwell,
+    input logic      [DWELL_W-1:0] blind_timeout,
     // activity
     input logic                    activity_ok,
-    input logic                    activity_low,
+    input logic                    activity_loss,
     // pruning
     input logic                    prune_en,
     input tap_mask_t               live_mask,
@@ -63,25 +64,32 @@ module amq_seq_checker
     endcase
   endfunction
 
-  state_e                previous_state;
-  logic                  previous_restart;
-  logic                  previous_timeout;
-  logic                  previous_activity_ok;
-  logic                  previous_prune_pass;
-  logic                  previous_check_fail;
-  logic                  previous_prune_en;
-  tap_mask_t             previous_live_mask;
-  logic                  entered_idle;
-  logic                  entered_blind;
-  logic                  entered_track;
-  logic                  left_track;
+  state_e                  previous_state;
+  logic                    previous_restart;
+  logic                    previous_timeout;
+  logic                    previous_activity_ok;
+  logic                    previous_prune_pass;
+  logic                    previous_check_fail;
+  logic                    previous_prune_en;
+  tap_mask_t               previous_live_mask;
+  logic                    entered_idle;
+  logic                    entered_blind;
+  logic                    entered_track;
+  logic                    left_track;
 
   // Alarm run and its bound
-  logic      [DWELL_W:0] alarm_run;
-  logic      [DWELL_W:0] alarm_run_plus;
-  logic      [DWELL_W:0] alarm_limit;
-  logic                  alarm_condition;
-  logic                  alarm_due;
+  logic      [  DWELL_W:0] alarm_run;
+  logic      [  DWELL_W:0] alarm_run_plus;
+  logic      [  DWELL_W:0] alarm_limit;
+  logic                    alarm_condition;
+  logic                    alarm_due;
+
+  // Cycles of one round of BLIND classes
+  logic      [DWELL_W+2:0] round_count;
+  logic      [DWELL_W+2:0] round_bound;
+  logic      [DWELL_W+2:0] round_timeout;
+  logic      [DWELL_W-1:0] previous_blind_timeout;
+  logic                    round_reconfigured;
 
   // Prune window, counted here from the disturbances themselves
   logic      [     15:0] hold_count;
@@ -109,6 +117,27 @@ module amq_seq_checker
     previous_prune_en    <= prune_en;
     previous_live_mask   <= live_mask;
   end
+
+  // Count a BLIND round, four timeouts at most with a timeout of 0 acting as 1
+  assign round_timeout = (blind_timeout == '0) ? (DWELL_W + 3)'(1) : (DWELL_W + 3)'(blind_timeout);
+  assign round_bound   = round_timeout << 2;
+
+  always_ff @(posedge clk) begin
+    previous_blind_timeout <= blind_timeout;
+    if (!rst_n || (state != ST_BLIND)) begin
+      round_count <= '0;
+      round_reconfigured <= 1'b0;
+    end else begin
+      round_count <= round_count + 1'b1;
+      if (blind_timeout != previous_blind_timeout) round_reconfigured <= 1'b1;
+    end
+  end
+
+  // Skip a round in which software changed the timeout
+  a_blind_round :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_BLIND) && !round_reconfigured && (blind_timeout == previous_blind_timeout)
+        |-> round_count < round_bound);
 
   assign entered_idle = (state == ST_IDLE) && ((previous_state != ST_IDLE) || previous_restart);
   assign entered_blind = (state == ST_BLIND) && (previous_state != ST_BLIND);
@@ -232,7 +261,7 @@ module amq_seq_checker
     freeze || run_active || (|cell_pullin) || !(state inside {ST_BLIND, ST_TRAIN, ST_TRACK})
         |-> !adapt_eq && !adapt_level);
 
-  // Handover and lock need an active last window, a low window in a valid state drops the link
+  // Handover and lock need a good last window, a loss in a valid state drops the link
   a_handover_active :
   assert property (@(posedge clk) disable iff (!rst_n)
     (state == ST_TRAIN) && (previous_state == ST_BLIND) |-> previous_activity_ok);
@@ -242,7 +271,7 @@ module amq_seq_checker
 
   a_activity_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-    activity_low && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
+    activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
         (state == ST_IDLE) && ev_signal_lost);
 
   // Every tap live outside TRACK, the cursor always
@@ -306,8 +335,9 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .mse              (regbus.mse),
     .mse_alarm        (regbus.cfg.mse_alarm),
     .alarm_dwell      (regbus.cfg.alarm_dwell),
+    .blind_timeout    (regbus.cfg.blind_timeout),
     .activity_ok      (activity_ok),
-    .activity_low     (activity_low),
+    .activity_loss    (activity_loss),
     .prune_en         (regbus.cfg.prune_en),
     .live_mask        (ctrl.live_mask),
     .prune_pass       (prune_pass),
