@@ -38,3 +38,9 @@ SYNTH_KEEP_MODULES = $(foreach unit,$(SYNTH_UNITS),$(word 2,$(subst :, ,$(unit))
 
 # Worst paths listed for each unit
 SYNTH_PATH_COUNT = 3
+
+# Unit layouts: constants get tie cells of the platform, and every unit is
+# timed by one constraints file
+TIE_HIGH_CELL_AND_PORT = TIEHIx1_ASAP7_75t_R H
+TIE_LOW_CELL_AND_PORT = TIELOx1_ASAP7_75t_R L
+PNR_SDC_FILE = $(SYN_DIR)/pnr/unit.sdc
