@@ -25,3 +25,4 @@ mutants:
 	@python3 dv/mutants/mutants.py --build $(BUILD) --simulator poppy
 
 include $(TOOLS_DIR)/synth.mk
+include $(TOOLS_DIR)/pnr.mk
