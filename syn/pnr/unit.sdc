@@ -56,19 +56,20 @@ if {[llength $chip_outputs] > 0} {
 }
 
 # Ports between units
-# A path between two units may run through logic on both sides (the APB
-# decode of the register unit reaches the coefficient banks this way), so
-# each side is given half the period. Both halves add up to exactly one
-# period, so units that meet their own budgets meet it together. A register
-# of the neighbouring unit may drive or capture the port with no logic in
-# between, so the hold side credits nothing to it.
+# A register of the neighbouring unit is taken to spend 40% of the period
+# before an input and 40% after an output. The remaining 20% is left for
+# logic that only passes through a unit (blw_run to blw_fast in amq_fe), which
+# a split of exactly one period would leave no time at all. Both sides of a
+# crossing path can therefore claim 60% each, so a crossing path is timed
+# whole only by the whole-design synthesis, on its estimate of the layout. A register of the neighbouring unit may drive or capture the port with
+# no logic in between, so the hold side credits nothing to it.
 if {[llength $unit_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {0.50 * $clock_period}] $unit_inputs
+  set_input_delay -clock clk -max [expr {0.40 * $clock_period}] $unit_inputs
   set_input_delay -clock clk -min 0 $unit_inputs
   set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs
 }
 if {[llength $unit_outputs] > 0} {
-  set_output_delay -clock clk -max [expr {0.50 * $clock_period}] $unit_outputs
+  set_output_delay -clock clk -max [expr {0.40 * $clock_period}] $unit_outputs
   set_output_delay -clock clk -min 0 $unit_outputs
   set_load 3.0 $unit_outputs
 }
