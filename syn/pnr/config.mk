@@ -22,6 +22,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON = 0.20
 
+# Pins on every track, because amq_seq has more interface bits than every
+# second track of its edge holds
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # Timing repair
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 0
