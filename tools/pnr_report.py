@@ -152,6 +152,31 @@ def parse_layout_area(path):
     return float(metrics["finish__design__instance__area__stdcell"]), float(metrics["finish__design__core__area"])
 
 
+# Time of each stage of the flow, from the table at the end of its log
+def parse_flow_stages(path):
+    stages = {"1": "load", "2": "floorplan", "3": "place", "4": "cts", "5": "route", "6": "finish"}
+    times = {}
+    lines = read_lines(path)
+    # The flow prints the table after each make goal, so the last one counts
+    heads = [index for index, line in enumerate(lines) if re.match(r"^Log\s+Elapsed/s\s+Peak Memory/MB", line)]
+    if not heads:
+        raise ReportError(f"{path}: no table of stage times")
+    first = heads[-1]
+    for line in lines[first + 1:]:
+        match = re.match(r"^([1-6])_\S+\s+([0-9]+)\s+([0-9]+)\s+\S+$", line)
+        if match:
+            name = stages[match.group(1)]
+            times[name] = times.get(name, 0) + int(match.group(2))
+        elif re.match(r"^Total\s+[0-9]+\s+[0-9]+\s*$", line):
+            break
+        else:
+            unparsed(path, line)
+    missing = [name for name in stages.values() if name not in times]
+    if missing:
+        raise ReportError(f"{path}: no time for stage {', '.join(missing)}")
+    return times
+
+
 # Verdict of the equivalence checker
 def parse_verdict(path):
     verdicts = [line for line in read_lines(path) if "Verdict:" in line]
@@ -183,6 +208,7 @@ def unit_figures(build, unit, corners, problems):
     for name, (seconds, status) in steps.items():
         if status != 0 and name != "equivalence":
             raise ReportError(f"{unit}: step {name} ended with exit {status}")
+    figures["flow_stages"] = parse_flow_stages(unit_dir / "layout.log")
     results = parse_results(unit_dir / "syn" / "results.rpt")
     figures["cells"] = int(results["cells"])
     figures["area"] = float(results["area"])
@@ -229,13 +255,20 @@ def main():
 
     try:
         for unit in args.units.split():
-            rows.append(unit_figures(args.build, unit, corners, problems))
+            try:
+                rows.append(unit_figures(args.build, unit, corners, problems))
+            except ReportError as error:
+                problems.append(str(error))
+                rows.append({"unit": unit})
 
         # Table of the units
         slack_heads = "".join(f" {check + ' ' + corner:>10}" for corner in corners for check in ("setup", "hold"))
         out.append(f"{'unit':<9} {'cells':>6} {'area um2':>9} {'placed um2':>10}{slack_heads}"
                    f" {'routed':>7} {'unrouted':>8} {'drc':>4}  {'equivalence':<12} {'wall s':>6}")
         for row in rows:
+            if "steps" not in row:
+                out.append(f"{row['unit']:<9} not complete")
+                continue
             slacks = "".join(f" {row[f'{check}_{corner}']:>10.1f}" for corner in corners for check in ("setup", "hold"))
             wall = sum(seconds for seconds, _ in row["steps"].values())
             out.append(f"{row['unit']:<9} {row['cells']:>6} {row['area']:>9.1f} {row['layout_area']:>10.1f}{slacks}"
@@ -243,7 +276,10 @@ def main():
         out.append("")
         out.append("wall time per step (s)")
         for row in rows:
-            out.append(f"  {row['unit']:<9} " + ", ".join(f"{name} {seconds}" for name, (seconds, _) in row["steps"].items()))
+            if "steps" not in row:
+                continue
+            out.append(f"  {row['unit']:<9} " + ", ".join(f"{name} {seconds}" for name, (seconds, _) in row["steps"].items())
+                       + " (flow stages: " + ", ".join(f"{name} {seconds}" for name, seconds in row["flow_stages"].items()) + ")")
 
         # Netlist simulation of the whole design
         gls = args.build / "netlist_sim"
@@ -262,7 +298,7 @@ def main():
             unparsed(args.build / "wall.txt", total[0])
         out.append(f"wall time of all steps: {match.group(1)} s")
     except ReportError as error:
-        print("\n".join(out))
+        print("\n".join(out + [f"violation: {problem}" for problem in problems]))
         print(f"pnr: FAILED, {error}")
         return 1
 
