@@ -44,3 +44,12 @@ SYNTH_PATH_COUNT = 3
 TIE_HIGH_CELL_AND_PORT = TIEHIx1_ASAP7_75t_R H
 TIE_LOW_CELL_AND_PORT = TIELOx1_ASAP7_75t_R L
 PNR_SDC_FILE = $(SYN_DIR)/pnr/unit.sdc
+PNR_RESET_FILE = $(SYN_DIR)/pnr/reset.tcl
+
+# Fast corner, for the timing of the routed units
+BC_LIB_FILES = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_FF_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_FF_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_FF_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_FF_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_FF_nldm_211120.lib.gz
