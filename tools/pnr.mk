@@ -18,10 +18,18 @@ export PNR_TIE_LOW := $(TIE_LOW_CELL_AND_PORT)
 export PNR_THREADS := $(PNR_CORES)
 export PNR_NETLIST := $(SYNTH_BUILD)/$(DESIGN_NAME).v
 export PNR_TEST_LISTS := dv/tests/test_list.txt
+export PNR_TOP := $(DESIGN_NAME)
+export PNR_TOP_SDC := $(SDC_FILE)
+export PNR_RESET_TCL := $(PNR_RESET_FILE)
+export PNR_CORNERS := WC BC
+export PNR_WC_LIBS := $(WC_LIB_FILES)
+export PNR_BC_LIBS := $(BC_LIB_FILES)
+export PNR_UNIT_INSTANCES := $(SYNTH_UNITS)
+export PNR_UNIT_MODULES := $(SYNTH_KEEP_MODULES)
 
 # Whole-design synthesis first, for the netlist simulation
 .PHONY: pnr
 pnr: synth
 	@bash $(TOOLS_DIR)/pnr_run.sh $(PNR_BUILD) $(PNR_UNITS)
 	@python3 $(TOOLS_DIR)/pnr_report.py --build $(PNR_BUILD) --units "$(PNR_UNITS)" \
-	  --corners "WC BC" --test $(PNR_NETLIST_TEST) --summary $(PNR_BUILD)/summary.txt
+	  --corners "$(PNR_CORNERS)" --test $(PNR_NETLIST_TEST) --summary $(PNR_BUILD)/summary.txt

@@ -281,6 +281,26 @@ def main():
             out.append(f"  {row['unit']:<9} " + ", ".join(f"{name} {seconds}" for name, (seconds, _) in row["steps"].items())
                        + " (flow stages: " + ", ".join(f"{name} {seconds}" for name, seconds in row["flow_stages"].items()) + ")")
 
+        # Routed units timed together
+        assembled = args.build / "assembled"
+        steps = parse_steps(assembled / "steps.txt", ["top", "timing"])
+        for name, (seconds, status) in steps.items():
+            if status != 0:
+                raise ReportError(f"routed units together: step {name} ended with exit {status}")
+        figures = []
+        for corner in corners:
+            for check in ("setup", "hold"):
+                slack, endpoint = parse_endpoints(assembled / f"{check}_{corner}.rpt")
+                figures.append(f"{check} {corner} {slack:.1f}")
+                if slack < 0:
+                    problems.append(f"routed units together: {check} slack {slack:.1f} ps at {corner} to {endpoint}")
+        gaps = parse_constraints(assembled / "constraints.rpt")
+        if gaps:
+            problems.append(f"routed units together: constraint check: {gaps[0]}")
+        out.append("")
+        out.append("routed units together, slack (ps): " + ", ".join(figures)
+                   + f" ({sum(seconds for seconds, _ in steps.values())} s)")
+
         # Netlist simulation of the whole design
         gls = args.build / "netlist_sim"
         steps = parse_steps(gls / "steps.txt", [args.test, "reset_x"])

@@ -93,6 +93,17 @@ for unit in $units; do
   step "$unit_dir" equivalence "$unit_dir/eq/eq.log" unit_equivalence "$unit" "$unit_dir/eq"
 done
 
+# Routed units timed together under the top
+assembled=$build/assembled
+rm -rf "$assembled"
+mkdir -p "$assembled"
+: > "$assembled/steps.txt"
+echo "pnr: routed units under $PNR_TOP"
+step "$assembled" top "$assembled/top.log" \
+  env PNR_OUT="$assembled/$PNR_TOP.v" PNR_FILE_LIST="$RTL_F" gatesyn "$root/tools/pnr_top.tcl" &&
+  step "$assembled" timing "$assembled/timing.log" \
+  env PNR_ASSEMBLED_DIR="$assembled" PNR_BUILD="$build" laypnr -exit "$root/syn/pnr/assembled.tcl"
+
 # Netlist of the whole design in the simulator, from an unknown state
 gls=$build/netlist_sim
 rm -rf "$gls"
