@@ -34,7 +34,7 @@ The specification of the ports, registers, formats and latency is
 | `rtl/` | SystemVerilog RTL, file list `rtl/amq_eq.f`, top `amq_eq` |
 | `dv/` | testbench, reference model, checkers, tests, test inputs in `dv/tests/cases/` |
 | `doc/` | specification and design notes |
-| `syn/` | timing constraints and synthesis settings |
+| `syn/` | timing constraints, synthesis settings, and the layout settings and constraints of the units in `syn/pnr/` |
 | `sw/` | C register header |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools (see [tools/README.rst](tools/README.rst)) |
 
@@ -48,6 +48,7 @@ The specification of the ports, registers, formats and latency is
 | `make gen-check` | regenerates the cable responses, the MMSE bounds and the presets and compares them with the committed files |
 | `make test` | every test suite in the simulator and in Verilator |
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner and 8 ns, with a report per unit |
+| `make pnr` | synthesis and layout of every unit at the ASAP7 slow and fast corners, equivalence of each routed netlist with its RTL, and the whole-design netlist in the simulator (not in `make ci`) |
 | `make coverage` | line and branch coverage of the RTL over every suite in Verilator, with the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the sequencer, FFE, timing recovery and tone cell |
 | `make mutants` | the planted-fault table of `dv/mutants/`, each fault on a copy of the RTL (not in `make ci` yet) |
@@ -95,8 +96,72 @@ are those of the customer's requirements.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m); one 100 m seed of three reaches 22.5 and 21.5 dB | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
 | At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 18 taps live (target missed); updates per symbol: strobe 0.0625, FFE 0.0625, DFE 0.030, level 0.031, BLW 0.0625 (each loop updates on its strobe only) | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
+| Layout at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +822.0 ps (WC) and worst hold slack +12.7 ps (BC) per unit and +3,289.1 ps and +13.8 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
+| Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 97.9 % of lines, 95.7 % of branches, 32 of 32 cover points | `make coverage` |
 | Formal properties | retrain and signal-loss bounds, FFE latency in every pruning state, one PI code per cycle, tone lock only above the threshold: all proved | `make formal` |
+
+## Physical design
+
+The synthesized design has 64,279 cells, more than the 40,000 up to which a
+block is laid out whole, so `make pnr` lays it out unit by unit. Each of
+the eight units of `amq_eq` is synthesized and laid out at full size as its
+own top, and no unit is reduced. Synthesis turns every interface port of a
+unit into one port for each member of its modport (`regbus.cfg`,
+`dec.valid`), so the units need no wrapper. All units share one layout
+configuration, `syn/pnr/config.mk`, in which the make variable `UNIT` selects
+the unit, and one constraints file, `syn/pnr/unit.sdc`. The stock OpenROAD
+flow for ASAP7 runs on the unit netlist (see [tools/README.rst](tools/README.rst))
+and times it at the slow (WC) and fast (BC) corners at 8 ns.
+
+Every port has a minimum and a maximum delay. Ports of the whole design keep
+the budgets of the whole-design constraints. A port between two units is
+given 40% of the period on the far side, which leaves 20% for logic that
+passes through a unit without a register (`blw_run` to `blw_fast` in
+`amq_fe`), and its minimum delay is 0 because a register of the neighbouring
+unit may sit right at the port. Because the two sides of a crossing path can
+together claim more than one period, `make pnr` also times the routed units
+together under the top, with the whole-design constraints, the extracted
+wires of every unit and ideal wires between the units. The reset has no delay
+until placement has buffered it. Its delays are added before the clock tree
+is built, so it is timed from then on. No timing exception is used.
+
+| Unit | Cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | Unrouted | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `amq_fe` | 4,040 | 559.0 | +1,317.6 | +26.7 | +1,406.6 | +18.6 | 5,155 | 0 | 0 | equivalent |
+| `amq_ffe` | 10,778 | 1,581.1 | +2,544.7 | +63.1 | +3,664.0 | +18.1 | 13,775 | 0 | 0 | equivalent |
+| `amq_rfi` | 16,038 | 2,239.1 | +1,916.9 | +54.6 | +3,327.7 | +13.8 | 20,351 | 0 | 0 | equivalent |
+| `amq_dfe` | 6,311 | 883.1 | +2,103.8 | +63.9 | +3,435.3 | +17.8 | 7,916 | 0 | 0 | equivalent |
+| `amq_tr` | 2,204 | 328.6 | +2,995.2 | +54.4 | +3,897.3 | +14.6 | 2,825 | 0 | 0 | equivalent |
+| `amq_acq` | 14,466 | 2,118.2 | +3,178.1 | +64.1 | +3,965.6 | +17.4 | 18,151 | 0 | 0 | equivalent |
+| `amq_seq` | 2,872 | 413.2 | +822.0 | +58.1 | +1,172.5 | +12.7 | 4,516 | 0 | 0 | equivalent |
+| `amq_regs` | 6,311 | 1,203.6 | +1,470.2 | +31.9 | +1,689.5 | +14.0 | 11,518 | 0 | 0 | equivalent |
+
+Every figure of the table was measured by `make pnr`. Cells are those of the
+unit netlist, area is the standard-cell area after layout, and slacks are
+taken on the extracted wires of the routed unit. The worst setup slack of a
+unit is mostly a path from or to a port between units, against its 40%
+budget. The equivalence checker
+proves each routed netlist equal to the RTL of its unit.
+
+The whole-design netlist of `make synth` runs in the simulator with the
+platform's cell models and without the checkers and probes that bind into the
+RTL. It passes `top/manual_100m_0` (100,000 decisions, no symbol error), and
+the testbench `dv/tb/tb_reset_x.sv`, which starts every register at X, holds
+the reset for the minimum of 65 cycles and then finds `pga_gain`, `pi_code`,
+`dec_valid`, `lock`, `irq`, `pready` and `pslverr` known on each of the 256
+cycles that follow.
+
+Timed together under the top, the routed units have a worst setup slack of
++3,289.1 ps at WC and +4,156.6 ps at BC, and a worst hold slack of +27.8 ps at
+WC and +13.8 ps at BC, with no port or endpoint left unconstrained.
+
+`make pnr` took 16 minutes 32 seconds on 8 cores shared with other jobs, with
+the flow on 4 of them: 16 s of whole-design synthesis, then 1 to 5 s of
+synthesis, 53 to 128 s of layout and 4 to 133 s of equivalence per unit, 9 s
+for the routed units together and 35 s of netlist simulation. Its summary in
+`build/pnr/summary.txt` gives the time of every step and of every stage of
+the layout.
 
 ## Known issues
 
@@ -120,7 +185,7 @@ not fail `make ci`, and below.
 | Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
 | Timing loop clipping | The integral and proportional steps are clipped before they are added, so from the opposite bound a large step lands short of the bound that saturating the sum would give. It shows only with KI at about 6 or less, not with the reset gains. Found by `top/tr_integral_clip`. |
-| `make pnr` | Layout, routed timing at both corners, equivalence of the routed netlist and the netlist simulation from X have not been run. |
+| Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | Long run at level 0 | The plant injects long runs at +1 and -1 only, so a run held at the 0 level is not tested. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
 | Coverage of function returns | Verilator does not count branches that end in a `return` from a function, so `make coverage` leaves them out; without that exclusion branches read 89.4 %. |
