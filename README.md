@@ -139,10 +139,9 @@ is built, so it is timed from then on. No timing exception is used.
 
 Every figure of the table was measured by `make pnr`. Cells are those of the
 unit netlist, area is the standard-cell area after layout, and slacks are
-taken on the extracted wires of the routed unit. The worst setup slack of a
-unit is mostly a path from or to a port between units, against its 40%
-budget. The equivalence checker
-proves each routed netlist equal to the RTL of its unit.
+taken on the extracted wires of the routed unit. In every unit the worst
+setup path starts or ends at a port, against its budget. The equivalence
+checker proves each routed netlist equal to the RTL of its unit.
 
 The whole-design netlist of `make synth` runs in the simulator with the
 platform's cell models and without the checkers and probes that bind into the
