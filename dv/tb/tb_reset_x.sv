@@ -8,17 +8,17 @@ module tb_reset_x;
 
   logic                  clk;
   logic                  rst_n;
-  logic [ADC_W-1:0]      adc_data;
-  logic [PGA_W-1:0]      pga_gain;
-  logic [PI_W-1:0]       pi_code;
+  logic [     ADC_W-1:0] adc_data;
+  logic [     PGA_W-1:0] pga_gain;
+  logic [      PI_W-1:0] pi_code;
   logic                  dec_valid;
-  logic [1:0]            dec_symbol;
+  logic [           1:0] dec_symbol;
   logic                  dec_bit;
   logic                  lock;
-  logic [MSE_W-1:0]      mse;
-  logic [NCO_W-1:0]      tone0_freq;
+  logic [     MSE_W-1:0] mse;
+  logic [     NCO_W-1:0] tone0_freq;
   logic                  tone0_lock;
-  logic [NCO_W-1:0]      tone1_freq;
+  logic [     NCO_W-1:0] tone1_freq;
   logic                  tone1_lock;
   logic                  irq;
   logic [APB_ADDR_W-1:0] paddr;
@@ -26,8 +26,8 @@ module tb_reset_x;
   logic                  penable;
   logic                  pwrite;
   logic [APB_DATA_W-1:0] pwdata;
-  logic [3:0]            pstrb;
-  logic [2:0]            pprot;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
   logic [APB_DATA_W-1:0] prdata;
   logic                  pready;
   logic                  pslverr;
@@ -84,7 +84,7 @@ module tb_reset_x;
   endfunction
 
   initial begin
-    errors = 0;
+    errors   = 0;
 
     // Start with the reset low and the APB port idle, registers left unknown
     rst_n    = 1'b0;
