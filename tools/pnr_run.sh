@@ -28,22 +28,22 @@ step() {
   return $status
 }
 
-# Library options of gatesyn ref, one per file
+# Give gatesyn ref one library option per file
 lib_args=""
 for lib in $PNR_LIBS; do lib_args="$lib_args --lib $lib"; done
 sources=$(grep -v -E '^\s*(#|//|$)' "$RTL_F")
 
-# Synthesis of one unit
+# Synthesize one unit
 unit_synth() {
   PNR_TOP=$1 PNR_OUT_DIR=$2 PNR_FILE_LIST=$RTL_F env -u EDA_NO_STAMP gatesyn "$root/tools/pnr_synth.tcl"
 }
 
-# Reference of one unit for the equivalence check
+# Write the reference of one unit for the equivalence check
 unit_reference() {
   gatesyn ref --top "$1" $lib_args -o "$2/ref.v" --findings "$2/ref.findings" $sources
 }
 
-# Layout of one unit by the stock flow from the unit netlist
+# Lay out one unit by the stock flow from the unit netlist
 unit_layout() {
   local unit=$1 work=$2 results=$2/results/asap7/$1/base
   mkdir -p "$results"
@@ -55,7 +55,7 @@ unit_layout() {
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
 }
 
-# Equivalence of the routed netlist and the RTL
+# Prove the routed netlist equal to the RTL
 # The checker refuses inputs in its working folder, so they lie one below.
 unit_equivalence() {
   local unit=$1 dir=$2 libs="" lib
@@ -81,6 +81,8 @@ JOB
 }
 
 total_start=$(date +%s)
+
+# Lay out every unit and prove it
 for unit in $units; do
   unit_dir=$build/$unit
   rm -rf "$unit_dir"
@@ -93,7 +95,7 @@ for unit in $units; do
   step "$unit_dir" equivalence "$unit_dir/eq/eq.log" unit_equivalence "$unit" "$unit_dir/eq"
 done
 
-# Routed units timed together under the top
+# Time the routed units together under the top
 assembled=$build/assembled
 rm -rf "$assembled"
 mkdir -p "$assembled"
@@ -104,7 +106,7 @@ step "$assembled" top "$assembled/top.log" \
   step "$assembled" timing "$assembled/timing.log" \
   env PNR_ASSEMBLED_DIR="$assembled" PNR_BUILD="$build" laypnr -exit "$root/syn/pnr/assembled.tcl"
 
-# Netlist of the whole design in the simulator, from an unknown state
+# Simulate the whole-design netlist from an unknown state
 gls=$build/netlist_sim
 rm -rf "$gls"
 mkdir -p "$gls"
