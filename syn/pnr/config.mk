@@ -34,6 +34,9 @@ export TNS_END_PERCENT = 100
 # Reset delays once placement has buffered the reset
 export PRE_CTS_TCL = $(abspath $(PNR_SETTINGS_DIR)/reset.tcl)
 
-# The layout ends at the routed database, so no GDS is merged
+# Let the GDS merge pass cells named fake*, the platform's memories, which
+# have no GDS
 export GDS_ALLOW_EMPTY = fake.*
+
+# Sign-off reports on the extracted wires of the routed unit
 export POST_FINAL_REPORT_TCL = $(abspath $(PNR_SETTINGS_DIR)/signoff.tcl)
