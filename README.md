@@ -54,7 +54,8 @@ The specification of the ports, registers, formats and latency is
 | `make mutants` | the planted-fault table of `dv/mutants/`, each fault on a copy of the RTL (not in `make ci` yet) |
 
 The test command of the continuous integration is `make ci`. It needs Python
-3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`.
+3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
+also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
 
 ## Features
 
