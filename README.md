@@ -156,10 +156,10 @@ Timed together under the top, the routed units have a worst setup slack of
 +3,289.1 ps at WC and +4,156.6 ps at BC, and a worst hold slack of +27.8 ps at
 WC and +13.8 ps at BC, with no port or endpoint left unconstrained.
 
-`make pnr` took 16 minutes 32 seconds on 8 cores shared with other jobs, with
+`make pnr` took 16 minutes 1 second on 8 cores shared with other jobs, with
 the flow on 4 of them: 16 s of whole-design synthesis, then 1 to 5 s of
-synthesis, 53 to 128 s of layout and 4 to 133 s of equivalence per unit, 9 s
-for the routed units together and 35 s of netlist simulation. Its summary in
+synthesis, 57 to 114 s of layout and 6 to 98 s of equivalence per unit, 10 s
+for the routed units together and 40 s of netlist simulation. Its summary in
 `build/pnr/summary.txt` gives the time of every step and of every stage of
 the layout.
 
