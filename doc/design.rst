@@ -129,7 +129,16 @@ Equalizer adaptation
 Tone cancellation
     Each tone cell runs a numerically controlled oscillator, a leaky complex
     LMS weight and a second-order PLL. The acquisition scan finds tones in the
-    slicer error with eight Goertzel lanes and hands them to free cells.
+    slicer error with eight Goertzel lanes and hands them to free cells. A
+    cell pulls in from the canceller output at a large step, which is noisy
+    enough to reach the detection threshold with no tone present, so it
+    reports lock only after its weight has held above the threshold at the
+    tracking step for a confirmation dwell. The threshold sits 12 dB over the
+    tracking weight's noise floor. Two cells are duplicates only while their
+    frequencies are closer than the beat that one weight follows to 25 dB,
+    so the cell freed by that rule leaves nothing uncancelled. A pull-in
+    pauses while the front end flags a long run, and it freezes the equalizer
+    for a bounded time only.
 
 Sequencer
 ---------

@@ -204,7 +204,7 @@ selects ``PRESET_CLASS.CLASS``.
 
 FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
 ``CTRL.FREEZE`` is 1, while a long run is flagged or in its hold-off, and while
-any tone cell is in pull-in. The timing hold starts on every preset load, on
+a tone cell's pull-in freezes them (see Tone cells). The timing hold starts on every preset load, on
 entry into TRACK and on every prune pass that powers a tap down.
 
 The sequencer also watches the activity of the decisions, because a dead
@@ -496,19 +496,96 @@ normalized by the power of two at or below max(\|w\|², 2^-8), and it steps the
 phase by D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol,
 with KP and KI from ``RFI_PLL`` for the gear.
 
-A cell reports lock only in its tracking gear while its weight adapts. A
-retention flag is set in tracking when \|w\|² is at least ``RFI_DET_THR`` and the
-phase test passes: 2 · avg(Im{g · w*})/\|w\|² over 256 updates within
-``RFI_PHASE_THR`` (in 2^-12 rad). The reported lock rises while the flag is set
-and \|w\|² reaches 9/8 of ``RFI_DET_THR``, and falls as soon as \|w\|² drops below
-``RFI_DET_THR``, so a tone below its detection threshold never shows lock. The
+While the front end flags a long run or is in its run hold-off, a cell in
+pull-in neither adapts its weight nor steers its PLL, and its pull-in counts
+(settle window, timeout, freeze) stand still. A handover during a run starts
+the pull-in in that paused condition. The cell keeps subtracting its estimate
+at the word it holds. A cell in tracking keeps adapting during a run.
+
+Each pull-in freezes the FFE, DFE and level updates for at most
+``RFI_FREEZE`` symbols of pull-in, counted while the pull-in is not paused.
+After that the cell continues its pull-in until it settles or times out, and
+the equalizer adapts again. The cell's freeze flag is the one that the
+sequencer and the acquisition scan see as "a cell in pull-in". A spurious
+handover in BLIND therefore holds the equalizer for at most ``RFI_FREEZE``
+symbols before the pull-in timeout frees the cell.
+
+Lock
+~~~~
+
+A cell reports lock only while all of the following hold: its retention flag
+is set, it is in its tracking gear with its weight adapting (not in IDLE or
+AGC), and \|w\|² is at or above ``RFI_DET_THR`` at that moment. Lock rests on
+evidence from the tracking gear alone, because in pull-in the weight adapts
+from v(n) at a large step and its noise alone can reach ``RFI_DET_THR``.
+
+The retention flag is set when the weight, adapting at the tracking step, has
+stayed at or above ``RFI_DET_THR`` for ``RFI_CONFIRM`` consecutive tracking
+updates and the phase test passes: 2 · avg(Im{g · w*})/\|w\|² over 256 updates
+within ``RFI_PHASE_THR`` (in 2^-12 rad). An update with \|w\|² below
+``RFI_DET_THR``, a flagged run or its hold-off, and every return to pull-in
+restart the count. Once set, the flag stays set while the cell tracks. The
+reported lock rises while the flag is set and \|w\|² reaches 9/8 of
+``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. The
 cell is freed when \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
-symbols, and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols is
-freed. When both cells run and their words stay within ``RFI_DUP_DIST`` of each
-other for ``RFI_DUP_DWELL`` symbols, the cell with the smaller \|w\|² is freed
-(cell 1 on a tie). If both cells had set their retention flags while more than
-16 · ``RFI_DUP_DIST`` apart, they hold two real tones that sweep through each
-other, and the wait is 16 · ``RFI_DUP_DWELL`` symbols instead.
+symbols, and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols of
+pull-in is freed.
+
+The reset values follow from the weight's noise floor at the tracking step.
+Without a tone the tracking weight is driven by the gradient's noise alone,
+and its mean \|w\|² is N = 2^-W_TRACK · P, where P is the mean square of
+err(n). The largest P occurs when every update takes v(n), and with no tone
+left v(n) carries the signal alone, P = A²/2. At the reference level A = 0.5
+(the reset value of ``LEVEL``) and W_TRACK = 8, N = 2^-12, which is 2 LSB of
+\|w\|². ``RFI_DET_THR`` is set 12 dB above that floor, at 32 LSB. Such a weight
+is a complex Gaussian variable whose \|w\|² exceeds 16 times its mean with a
+probability of e^-16 at any one time. The detection threshold corresponds to
+a tone 15 dB below the signal at the reference level.
+
+Without a tone, \|w\|² decays in tracking by the factor (1 - 2^-(W_TRACK+1))²
+per update, which is e^-16 over 2^(W_TRACK+4) updates. ``RFI_CONFIRM`` is set
+to that count (4,096), so a weight carried over from pull-in at the full
+range of \|w\|² (65,535 LSB) falls below ``RFI_DET_THR`` within the dwell
+and the flag cannot be set without a tone.
+
+A tone 1 dB above ``RFI_DET_THR`` (\|w\|² of 40 LSB, above the 9/8 needed for
+the lock to rise) is locked within 40,000 symbols of its keying at the reset
+settings, provided that the scan hands it over.
+
+Duplicates and crossing tones
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When both cells run and their words stay within ``RFI_DUP_DIST`` of each
+other for ``RFI_DUP_DWELL`` consecutive symbols, the cell with the smaller
+\|w\|² is freed (cell 1 on a tie). The rule uses no history of the cells.
+
+The distance is the beat that one cell's weight follows at the tracking step
+with at most 25 dB of residual. A component of e(n) that rotates at Ω rad per
+symbol against the cell's oscillator is left by the tracking weight at
+\|1 - H\| = Ω / sqrt(Ω² + 2^-2(W_TRACK+1)). A residual of 25 dB (0.0562)
+gives Ω = 0.0563 · 2^-(W_TRACK+1), which is 293 LSB of the frequency word
+(2.19 kHz) at W_TRACK = 8. Two cells that close share the tones between them,
+and the cell that stays cancels both to 25 dB, so freeing the weaker cell
+loses nothing. Farther apart both cells stay, whether they hold two tones or
+one of them holds no tone. A cell without a tone of its own sees only the
+residual that the other cell leaves, so its weight decays and it is freed by
+the release rule.
+
+``RFI_DUP_DWELL`` is longer than two tones take to pass through
+2 · ``RFI_DUP_DIST`` at the slowest crossing served, 5 kHz/ms between them
+(109,151 symbols), so crossing tones keep both cells. Its reset value is
+131,072 symbols. Two cells on one tone, for example one tone handed to both,
+are therefore resolved within ``RFI_DUP_DWELL`` symbols.
+
+Two tones that cross at a relative sweep of at least 5 kHz/ms are each
+suppressed by at least 25 dB outside the crossing window, and no decision is
+wrong. The crossing window lasts while their frequencies are within
+4 · ``RFI_DUP_DIST`` (8.75 kHz) of each other, and for 8,192 symbols after.
+Inside the window the two cells share both tones, and each tone alone is
+cancelled only as far as the other's beat allows.
+
+Other events
+~~~~~~~~~~~~
 
 A preset load zeroes every weight and restarts pull-in, keeping the word and
 the PLL integrator. In IDLE and AGC every running cell holds its weight at
@@ -535,8 +612,8 @@ lowest-numbered free cell as the word k · 2^17 if its power exceeds
 cell that is free at the start of the cycle can take it. The scan pauses while
 any cell is in pull-in, rests ``ACQ_REST`` symbols between scans, and idles
 with its enables off while both cells are busy, while ``CTRL.ACQ_EN`` is 0, and
-outside BLIND, TRAIN and TRACK. While any cell is in pull-in, FFE, DFE and
-level updates are frozen.
+outside BLIND, TRAIN and TRACK. A cell in pull-in counts here only while its
+pull-in freezes the equalizer (see Tone cells).
 
 Reset
 -----
@@ -676,11 +753,13 @@ Offset  Name                   Access  Contents
 0x2C8   RFI_REL_DWELL          RW      [15:0] release dwell in symbols
 0x2CC   RFI_PULLIN_TIMEOUT     RW      [19:0] pull-in timeout in symbols
 0x2D0   RFI_DUP_DIST           RW      [15:0] duplicate distance, frequency LSB
-0x2D4   RFI_DUP_DWELL          RW      [15:0] duplicate dwell in symbols
+0x2D4   RFI_DUP_DWELL          RW      [19:0] duplicate dwell in symbols
 0x2D8   RFI_PHASE_THR          RW      [11:0] phase error limit for lock
 0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
 0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
+0x360   RFI_CONFIRM            RW      [19:0] lock confirmation in tracking updates
+0x364   RFI_FREEZE             RW      [19:0] equalizer freeze per pull-in, symbols
 ======  =====================  ======  ================================================
 
 Fields
@@ -784,13 +863,15 @@ RFI_DET_THR           15:0    THRESHOLD        32       \|w\|² in U4.12
 RFI_REL_THR           15:0    THRESHOLD        16       \|w\|² in U4.12
 RFI_REL_DWELL         15:0    DWELL            2048
 RFI_PULLIN_TIMEOUT    19:0    TIMEOUT          16384
-RFI_DUP_DIST          15:0    DISTANCE         512
-RFI_DUP_DWELL         15:0    DWELL            4096
+RFI_DUP_DIST          15:0    DISTANCE         293      beat followed to 25 dB at W_TRACK 8
+RFI_DUP_DWELL         19:0    DWELL            131072
 RFI_PHASE_THR         11:0    THRESHOLD        256
 ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
 ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
+RFI_CONFIRM           19:0    DWELL            4096     tracking updates at or above RFI_DET_THR
+RFI_FREEZE            19:0    LENGTH           8192     symbols of pull-in that freeze the equalizer
 ====================  ======  ===============  =======  ====================================
 
 Interrupts
