@@ -550,7 +550,7 @@ and the flag cannot be set without a tone.
 
 A tone 1 dB above ``RFI_DET_THR`` (\|w\|² of 40 LSB, above the 9/8 needed for
 the lock to rise) is locked within 40,000 symbols of its keying at the reset
-settings, provided that the scan hands it over.
+settings when the word handed over is within a quarter bin of it.
 
 Duplicates and crossing tones
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

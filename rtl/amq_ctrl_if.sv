@@ -58,7 +58,7 @@ interface amq_ctrl_if;
       input preset_class, input init, input run_active);
 
   modport rfi(
-      input state, input gear, input preset_load, input init, input cells_free,
+      input state, input gear, input preset_load, input init, input cells_free, input run_active,
       output cell_pullin);
 
   modport acq(input state, input init, input cell_pullin);

@@ -17,6 +17,7 @@ rtl/amq_ffe.sv
 rtl/amq_rfi_sine.sv
 rtl/amq_rfi_nco.sv
 rtl/amq_rfi_weight.sv
+rtl/amq_rfi_lock.sv
 rtl/amq_rfi_cell.sv
 rtl/amq_rfi_pair.sv
 rtl/amq_rfi.sv

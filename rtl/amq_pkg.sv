@@ -187,6 +187,8 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFG = 12'h2E0;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_DET_THR = 12'h2E4;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_REST = 12'h2EC;
+  localparam logic [APB_ADDR_W-1:0] REG_RFI_CONFIRM = 12'h360;
+  localparam logic [APB_ADDR_W-1:0] REG_RFI_FREEZE = 12'h364;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -295,8 +297,10 @@ package amq_pkg;
     logic [15:0] rfi_rel_dwell;
     logic [DWELL_W-1:0] rfi_pullin_timeout;
     logic [15:0] rfi_dup_dist;
-    logic [15:0] rfi_dup_dwell;
+    logic [DWELL_W-1:0] rfi_dup_dwell;
     logic [11:0] rfi_phase_thr;
+    logic [DWELL_W-1:0] rfi_confirm;
+    logic [DWELL_W-1:0] rfi_freeze;
     // tone acquisition
     logic [2:0] acq_avg;
     logic [3:0] acq_floor_ratio;
@@ -377,9 +381,11 @@ package amq_pkg;
       rfi_rel_thr: 16'd16,
       rfi_rel_dwell: 16'd2048,
       rfi_pullin_timeout: 20'd16384,
-      rfi_dup_dist: 16'd512,
-      rfi_dup_dwell: 16'd4096,
+      rfi_dup_dist: 16'd293,
+      rfi_dup_dwell: 20'd131072,
       rfi_phase_thr: 12'd256,
+      rfi_confirm: 20'd4096,
+      rfi_freeze: 20'd8192,
       acq_avg: 3'd1,
       acq_floor_ratio: 4'd2,
       acq_det_thr: 24'd2048,

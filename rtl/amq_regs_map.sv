@@ -538,9 +538,9 @@ module amq_regs_map
       end
 
       REG_RFI_DUP_DWELL: begin
-        read_word[15:0] = config_q.rfi_dup_dwell;
+        read_word[19:0] = config_q.rfi_dup_dwell;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
-        config_next.rfi_dup_dwell = write_word[15:0];
+        config_next.rfi_dup_dwell = write_word[19:0];
       end
 
       REG_RFI_PHASE_THR: begin
@@ -567,6 +567,18 @@ module amq_regs_map
         read_word[15:0] = config_q.acq_rest;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.acq_rest = write_word[15:0];
+      end
+
+      REG_RFI_CONFIRM: begin
+        read_word[19:0] = config_q.rfi_confirm;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.rfi_confirm = write_word[19:0];
+      end
+
+      REG_RFI_FREEZE: begin
+        read_word[19:0] = config_q.rfi_freeze;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.rfi_freeze = write_word[19:0];
       end
 
       default: begin

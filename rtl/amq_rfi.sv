@@ -32,9 +32,9 @@ module amq_rfi
   logic        [POWER_W-1:0] power           [          CELLS];
   logic        [  CELLS-1:0] busy;
   logic        [  CELLS-1:0] pullin;
+  logic        [  CELLS-1:0] freezing;
   logic        [  CELLS-1:0] track;
   logic        [  CELLS-1:0] running;
-  logic        [  CELLS-1:0] retained;
   logic        [  CELLS-1:0] lock;
   logic        [  CELLS-1:0] acquired;
   logic        [  CELLS-1:0] lost;
@@ -91,6 +91,7 @@ module amq_rfi
         .slicer_error (dec.error),
         .level        (dec.level),
         .adapt_ok     (dec.adapt_ok),
+        .run_active   (ctrl.run_active),
         .estimate     (estimate[index]),
         .freq_word    (freq_word[index]),
         .weight_re    (weight_re[index]),
@@ -98,8 +99,8 @@ module amq_rfi
         .power        (power[index]),
         .busy         (busy[index]),
         .pullin       (pullin[index]),
+        .freezing     (freezing[index]),
         .track        (track[index]),
-        .retained     (retained[index]),
         .lock         (lock[index]),
         .acquired     (acquired[index]),
         .lost         (lost[index]),
@@ -120,7 +121,6 @@ module amq_rfi
       .dup_dist (regbus.cfg.rfi_dup_dist),
       .dup_dwell(regbus.cfg.rfi_dup_dwell),
       .running  (running),
-      .retained (retained),
       .freq_word(freq_word),
       .power    (power),
       .duplicate(duplicate)
@@ -128,7 +128,7 @@ module amq_rfi
 
   // Status
   assign cells.cell_free         = ~busy;
-  assign ctrl.cell_pullin        = pullin;
+  assign ctrl.cell_pullin        = freezing;
   assign regbus.tone_lock        = lock;
   assign regbus.tone_busy        = busy;
   assign regbus.tone_track       = track;

@@ -19,6 +19,7 @@ module amq_rfi_cell
     input  eq_t                   slicer_error,
     input  level_t                level,
     input  logic                  adapt_ok,
+    input  logic                  run_active,
     output eq_t                   estimate,
     output freq_t                 freq_word,
     output weight_t               weight_re,
@@ -26,8 +27,8 @@ module amq_rfi_cell
     output logic    [POWER_W-1:0] power,
     output logic                  busy,
     output logic                  pullin,
+    output logic                  freezing,
     output logic                  track,
-    output logic                  retained,
     output logic                  lock,
     output logic                  acquired,
     output logic                  lost,
@@ -79,12 +80,6 @@ module amq_rfi_cell
   localparam int NORM_FLOOR = 4;
   localparam int NORM_LEFT = DETECTOR_FRAC + POWER_FRAC - RAW_FRAC - NORM_FLOOR;
   localparam int NORM_W = RAW_W + NORM_LEFT;
-
-  // Phase error average and the lock test
-  localparam int AVERAGE_SHIFT = 8;
-  localparam int PHASE_THR_FRAC = 12;
-  localparam int PHASE_ALIGN = DETECTOR_FRAC - 1 - PHASE_THR_FRAC;
-  localparam int PHASE_CMP_W = DETECTOR_W + POWER_W;
 
   // Pull-in settles once the word moves less than 1/64 bin in 512 symbols
   localparam int SETTLE_WINDOW_W = 9;
@@ -157,7 +152,6 @@ module amq_rfi_cell
   logic signed [      DETECTOR_W-1:0] detector;
   logic                               detector_valid;
   logic                               detector_track;
-  logic signed [      DETECTOR_W-1:0] detector_average;
 
   logic signed [        SQUARE_W-1:0] square_re;
   logic signed [        SQUARE_W-1:0] square_im;
@@ -165,12 +159,14 @@ module amq_rfi_cell
   logic        [         POWER_W-1:0] power_value;
   logic                               power_high;
   logic                               power_enable;
+  logic                               power_track;
   logic        [         POWER_W-1:0] power_next;
 
   logic        [         DWELL_W-1:0] dwell_count;
   logic        [         DWELL_W-1:0] dwell_count_next;
   logic                               dwell_enable;
   logic                               faint;
+  logic                               paused;
   logic                               pullin_expired;
   logic                               released;
   logic                               settle_boundary;
@@ -178,15 +174,11 @@ module amq_rfi_cell
   freq_t                              window_freq;
   freq_t                              freq_distance;
 
-  logic        [      DETECTOR_W-1:0] average_magnitude;
-  logic        [     PHASE_CMP_W-1:0] phase_lhs;
-  logic        [     PHASE_CMP_W-1:0] phase_rhs;
-  logic                               phase_ok;
   logic                               detected;
+  // The retention flag is read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                               held;
-  logic                               held_next;
-  logic        [           POWER_W:0] rearm_level;
-  logic                               lock_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Cell state
   assign take_handover = handover && !free_all;
@@ -252,6 +244,10 @@ module amq_rfi_cell
   assign running  = (state == CELL_PULLIN) || (state == CELL_TRACK);
   assign tracking = state == CELL_TRACK;
 
+  // A pull-in stands still while the front end flags a long run, so the DC
+  // of the run is never taken for a tone
+  assign paused   = (state == CELL_PULLIN) && run_active;
+
   // Oscillator and loop filter
   amq_rfi_nco #(
       .PHASE_W      (PHASE_W),
@@ -264,7 +260,7 @@ module amq_rfi_cell
       .run      (running),
       .load     (state == CELL_FREE && take_handover),
       .load_freq(handover_freq),
-      .correct  (detector_valid && running && !flush),
+      .correct  (detector_valid && running && !flush && !paused),
       .detector (detector),
       .kp_shift (detector_track ? cfg.pll_kp_track : cfg.pll_kp_pullin),
       .ki_shift (detector_track ? cfg.pll_ki_track : cfg.pll_ki_pullin),
@@ -361,7 +357,8 @@ module amq_rfi_cell
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
   assign error_source = (tracking && decision_safe) ? slicer_error : canceller_out;
-  assign gradient_take = running && !flush && adapt_ok && regressor_valid[REGRESSOR_DELAY-1];
+  assign gradient_take = running && !flush && !paused && adapt_ok &&
+      regressor_valid[REGRESSOR_DELAY-1];
   assign gradient_re_full = error_source * regressor_cos[REGRESSOR_DELAY-1];
   assign gradient_im_full = -(error_source * regressor_sin[REGRESSOR_DELAY-1]);
 
@@ -470,14 +467,6 @@ module amq_rfi_cell
     end
   end
 
-  // Average the detector for the lock test
-  always_ff @(posedge clk) begin
-    if (!rst_n) detector_average <= '0;
-    else if (start_pullin) detector_average <= '0;
-    else if (detector_valid && running)
-      detector_average <= detector_average + ((detector - detector_average) >>> AVERAGE_SHIFT);
-  end
-
   // Weight power |w|^2, U4.12
   assign square_re   = weight_re * weight_re;
   assign square_im   = weight_im * weight_im;
@@ -488,6 +477,10 @@ module amq_rfi_cell
   always_ff @(posedge clk) begin
     if (!rst_n) power_enable <= 1'b0;
     else power_enable <= gradient_valid && running && !flush;
+  end
+
+  always_ff @(posedge clk) begin
+    if (gradient_valid && running) power_track <= gradient_track;
   end
 
   always_comb begin
@@ -502,7 +495,7 @@ module amq_rfi_cell
   end
 
   // Settle test in pull-in, release and timeout counts
-  assign settle_boundary = (state == CELL_PULLIN) && (&dwell_count[SETTLE_WINDOW_W-1:0]);
+  assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
   assign freq_distance = (freq_word >= window_freq) ? freq_word - window_freq : window_freq - freq_word;
 
   always_ff @(posedge clk) begin
@@ -524,7 +517,7 @@ module amq_rfi_cell
     if (start_pullin || (state == CELL_PULLIN && state_next == CELL_TRACK)) begin
       dwell_count_next = '0;
       dwell_enable     = 1'b1;
-    end else if (state == CELL_PULLIN) begin
+    end else if (state == CELL_PULLIN && !paused) begin
       dwell_count_next = dwell_count + DWELL_W'(!(&dwell_count));
       dwell_enable     = 1'b1;
     end else if (state == CELL_TRACK && (faint || dwell_count != '0)) begin
@@ -538,40 +531,38 @@ module amq_rfi_cell
     else if (dwell_enable) dwell_count <= dwell_count_next;
   end
 
-  // Phase test |2 Im{g w*}| / |w|^2 <= RFI_PHASE_THR / 4096
-  assign average_magnitude = detector_average[DETECTOR_W-1] ? -detector_average : detector_average;
-  assign phase_lhs = PHASE_CMP_W'(average_magnitude) << norm_exponent;
-  assign phase_rhs = (PHASE_CMP_W'(cfg.rfi_phase_thr) * PHASE_CMP_W'(power)) << PHASE_ALIGN;
-  assign phase_ok = phase_lhs <= phase_rhs;
-
-  // Retention and reported lock
-  assign held_next = (state_next == CELL_TRACK) && (held || (tracking && detected && phase_ok));
-
-  // Lock falls below the threshold and rises again only 1/8 above it, so a
-  // weight that decays through the threshold raises one event
-  assign rearm_level = (POWER_W + 1)'(cfg.rfi_det_thr) + (POWER_W + 1)'(cfg.rfi_det_thr >> 3);
-  assign lock_next = held_next && (power_next >= cfg.rfi_det_thr) &&
-      (lock || (POWER_W + 1)'(power_next) >= rearm_level);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held     <= 1'b0;
-      lock     <= 1'b0;
-      acquired <= 1'b0;
-      lost     <= 1'b0;
-    end else begin
-      held     <= held_next;
-      lock     <= lock_next;
-      acquired <= lock_next && !lock;
-      lost     <= !lock_next && lock;
-    end
-  end
+  // Lock evidence from the tracking gear
+  amq_rfi_lock #(
+      .DETECTOR_W   (DETECTOR_W),
+      .DETECTOR_FRAC(DETECTOR_FRAC),
+      .POWER_INDEX_W(POWER_INDEX_W)
+  ) u_lock (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .det_thr      (cfg.rfi_det_thr),
+      .phase_thr    (cfg.rfi_phase_thr),
+      .confirm      (cfg.rfi_confirm),
+      .start_pullin (start_pullin),
+      .tracking     (tracking),
+      .stay_track   (state_next == CELL_TRACK),
+      .run_active   (run_active),
+      .detector_take(detector_valid && running),
+      .detector     (detector),
+      .norm_exponent(norm_exponent),
+      .power        (power),
+      .power_next   (power_next),
+      .track_update (power_enable && power_track && !flush),
+      .held         (held),
+      .lock         (lock),
+      .acquired     (acquired),
+      .lost         (lost)
+  );
 
   // Status
   assign busy = state != CELL_FREE;
   assign pullin = state == CELL_PULLIN;
+  assign freezing = pullin && (dwell_count < cfg.rfi_freeze);
   assign track = tracking;
-  assign retained = held;
   assign clip = (estimate_enable && !flush && (estimate_high || estimate_low)) ||
       (gradient_valid && running && !flush && (acc_re_clip || acc_im_clip)) ||
       (power_enable && power_high) || (detector_raw_valid && running &&

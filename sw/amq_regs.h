@@ -72,6 +72,8 @@
 #define AMQ_REG_ACQ_CFG                              0x2E0u
 #define AMQ_REG_ACQ_DET_THR                          0x2E4u
 #define AMQ_REG_ACQ_REST                             0x2ECu
+#define AMQ_REG_RFI_CONFIRM                          0x360u
+#define AMQ_REG_RFI_FREEZE                           0x364u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -544,12 +546,12 @@
 /* RFI_DUP_DIST (RW) */
 #define AMQ_RFI_DUP_DIST_DISTANCE_SHIFT              0u
 #define AMQ_RFI_DUP_DIST_DISTANCE_MASK               0x0000FFFFu
-#define AMQ_RFI_DUP_DIST_RESET                       0x00000200u
+#define AMQ_RFI_DUP_DIST_RESET                       0x00000125u
 
 /* RFI_DUP_DWELL (RW) */
 #define AMQ_RFI_DUP_DWELL_DWELL_SHIFT                0u
-#define AMQ_RFI_DUP_DWELL_DWELL_MASK                 0x0000FFFFu
-#define AMQ_RFI_DUP_DWELL_RESET                      0x00001000u
+#define AMQ_RFI_DUP_DWELL_DWELL_MASK                 0x000FFFFFu
+#define AMQ_RFI_DUP_DWELL_RESET                      0x00020000u
 
 /* RFI_PHASE_THR (RW) */
 #define AMQ_RFI_PHASE_THR_THRESHOLD_SHIFT            0u
@@ -572,5 +574,15 @@
 #define AMQ_ACQ_REST_REST_SHIFT                      0u
 #define AMQ_ACQ_REST_REST_MASK                       0x0000FFFFu
 #define AMQ_ACQ_REST_RESET                           0x00000400u
+
+/* RFI_CONFIRM (RW) */
+#define AMQ_RFI_CONFIRM_DWELL_SHIFT                  0u
+#define AMQ_RFI_CONFIRM_DWELL_MASK                   0x000FFFFFu
+#define AMQ_RFI_CONFIRM_RESET                        0x00001000u
+
+/* RFI_FREEZE (RW) */
+#define AMQ_RFI_FREEZE_LENGTH_SHIFT                  0u
+#define AMQ_RFI_FREEZE_LENGTH_MASK                   0x000FFFFFu
+#define AMQ_RFI_FREEZE_RESET                         0x00002000u
 
 #endif

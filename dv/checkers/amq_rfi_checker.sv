@@ -19,7 +19,12 @@ module amq_rfi_checker
     input weight_t               weight_re,
     input weight_t               weight_im,
     input freq_t                 freq_word,
-    input logic    [       15:0] phase
+    input logic    [       15:0] phase,
+    input logic    [DWELL_W-1:0] confirm_count,
+    input logic    [DWELL_W-1:0] confirm,
+    input logic                  pullin,
+    input logic                  run_active,
+    input logic                  freezing
 );
 
   // Lock only in the tracking gear, only with |w|^2 at or above the threshold
@@ -28,6 +33,23 @@ module amq_rfi_checker
 
   a_lock_above_threshold :
   assert property (@(posedge clk) disable iff (!rst_n) lock |-> power >= $past(det_thr));
+
+  // The retention flag rises only after the confirmation dwell
+  a_retain_after_dwell :
+  assert property (@(posedge clk) disable iff (!rst_n) retained && !$past(
+      retained
+  ) |-> $past(
+      confirm_count >= confirm
+  ));
+
+  // A paused pull-in keeps its weight once the updates in flight have landed
+  a_pause_holds_weight :
+  assert property (@(posedge clk) disable iff (!rst_n) (pullin && run_active) [* 4] |=>
+      (weight_re == '0 && weight_im == '0) || ($stable(weight_re) && $stable(weight_im)));
+
+  // Only a cell in pull-in freezes the equalizer
+  a_freeze_in_pullin :
+  assert property (@(posedge clk) disable iff (!rst_n) freezing |-> pullin);
 
   // A free cell contributes zero and holds still
   a_free_contributes_zero :
@@ -63,21 +85,26 @@ module amq_rfi_checker
 endmodule
 
 bind amq_rfi_cell amq_rfi_checker u_rfi_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .lock     (lock),
-    .track    (track),
-    .retained (retained),
-    .busy     (busy),
-    .acquired (acquired),
-    .lost     (lost),
-    .handover (handover),
-    .free_all (free_all),
-    .power    (power),
-    .det_thr  (cfg.rfi_det_thr),
-    .estimate (estimate),
-    .weight_re(weight_re),
-    .weight_im(weight_im),
-    .freq_word(freq_word),
-    .phase    (phase)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lock         (lock),
+    .track        (track),
+    .retained     (held),
+    .busy         (busy),
+    .acquired     (acquired),
+    .lost         (lost),
+    .handover     (handover),
+    .free_all     (free_all),
+    .power        (power),
+    .det_thr      (cfg.rfi_det_thr),
+    .estimate     (estimate),
+    .weight_re    (weight_re),
+    .weight_im    (weight_im),
+    .freq_word    (freq_word),
+    .phase        (phase),
+    .confirm_count(u_lock.confirm_count),
+    .confirm      (cfg.rfi_confirm),
+    .pullin       (pullin),
+    .run_active   (run_active),
+    .freezing     (freezing)
 );

@@ -9,7 +9,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang --top amq_rfi_cell_formal amq_pkg.sv amq_rfi_sine.sv amq_rfi_nco.sv amq_rfi_weight.sv amq_rfi_cell.sv amq_rfi_cell_formal.sv
+read_slang --top amq_rfi_cell_formal amq_pkg.sv amq_rfi_sine.sv amq_rfi_nco.sv amq_rfi_weight.sv amq_rfi_lock.sv amq_rfi_cell.sv amq_rfi_cell_formal.sv
 prep -top amq_rfi_cell_formal
 
 [files]
@@ -17,5 +17,6 @@ rtl/amq_pkg.sv
 rtl/amq_rfi_sine.sv
 rtl/amq_rfi_nco.sv
 rtl/amq_rfi_weight.sv
+rtl/amq_rfi_lock.sv
 rtl/amq_rfi_cell.sv
 dv/formal/amq_rfi_cell_formal.sv

@@ -15,7 +15,8 @@ module amq_rfi_cell_formal
     input eq_t canceller_out,
     input eq_t slicer_error,
     input level_t level,
-    input logic adapt_ok
+    input logic adapt_ok,
+    input logic run_active
 );
 
   eq_t                   estimate;
@@ -26,13 +27,16 @@ module amq_rfi_cell_formal
   logic                  busy;
   logic                  pullin;
   logic                  track;
-  logic                  retained;
+  logic                  freezing;
   logic                  lock;
   logic                  acquired;
   logic                  lost;
   logic                  clip;
   logic    [POWER_W-1:0] threshold_last;
   logic                  reset_seen;
+  logic                  held_last;
+  logic    [DWELL_W-1:0] count_last;
+  logic                  confirming_last;
   logic                  unused_outputs;
 
   amq_rfi_cell u_cell (
@@ -49,6 +53,7 @@ module amq_rfi_cell_formal
       .slicer_error (slicer_error),
       .level        (level),
       .adapt_ok     (adapt_ok),
+      .run_active   (run_active),
       .estimate     (estimate),
       .freq_word    (freq_word),
       .weight_re    (weight_re),
@@ -56,15 +61,15 @@ module amq_rfi_cell_formal
       .power        (power),
       .busy         (busy),
       .pullin       (pullin),
+      .freezing     (freezing),
       .track        (track),
-      .retained     (retained),
       .lock         (lock),
       .acquired     (acquired),
       .lost         (lost),
       .clip         (clip)
   );
 
-  assign unused_outputs = ^{estimate, freq_word, weight_re, weight_im, busy, pullin, retained,
+  assign unused_outputs = ^{estimate, freq_word, weight_re, weight_im, busy, pullin, freezing,
                             acquired, lost, clip};
 
   // Keep the threshold of the cycle in which lock was decided
@@ -73,6 +78,10 @@ module amq_rfi_cell_formal
   always @(posedge clk) begin
     if (!rst_n) reset_seen <= 1'b1;
     threshold_last <= cfg.rfi_det_thr;
+    held_last <= u_cell.held;
+    count_last <= u_cell.u_lock.confirm_count;
+    confirming_last <= u_cell.u_lock.track_update && u_cell.u_lock.update_detected &&
+        u_cell.tracking && !run_active;
   end
 
   // Check lock only in the tracking gear and at or above the detection threshold
@@ -80,6 +89,15 @@ module amq_rfi_cell_formal
     if (reset_seen && rst_n) begin
       assert (!lock || track);
       assert (!lock || (power >= threshold_last));
+
+      // Lock needs the retention flag, which rises only after the dwell
+      assert (!lock || u_cell.held);
+      assert (!u_cell.u_lock.held_next || u_cell.held ||
+              (u_cell.u_lock.confirm_count >= cfg.rfi_confirm));
+
+      // The dwell counts only tracking updates at or above the threshold
+      assert (u_cell.u_lock.confirm_count == '0 || u_cell.u_lock.confirm_count == count_last ||
+              (confirming_last && u_cell.u_lock.confirm_count == count_last + 1'b1));
     end
   end
 

@@ -24,6 +24,7 @@ package rfi_cell_model_pkg;
     real rel_thr;
     int rel_dwell;
     int pullin_timeout;
+    int confirm;
     real phase_thr;
 
     // Fixed rules of the cell
@@ -41,6 +42,7 @@ package rfi_cell_model_pkg;
     int dwell;
     real window_freq;
     bit settled;
+    int evidence;
     bit held;
     bit lock;
 
@@ -49,7 +51,7 @@ package rfi_cell_model_pkg;
     endfunction
 
     function void configure(int mu_shifts[2], int leak_shift, int pll_shifts[4], real thresholds[2],
-                            int dwells[2], real phase_limit);
+                            int dwells[3], real phase_limit);
       mu_pullin = mu_shifts[0];
       mu_track = mu_shifts[1];
       leak = leak_shift;
@@ -61,6 +63,7 @@ package rfi_cell_model_pkg;
       rel_thr = thresholds[1];
       rel_dwell = dwells[0];
       pullin_timeout = dwells[1];
+      confirm = dwells[2];
       phase_thr = phase_limit;
     endfunction
 
@@ -74,6 +77,7 @@ package rfi_cell_model_pkg;
       dwell = 0;
       window_freq = 0.0;
       settled = 0;
+      evidence = 0;
       held = 0;
       lock = 0;
     endfunction
@@ -102,6 +106,7 @@ package rfi_cell_model_pkg;
       settled = 0;
       window_freq = freq;
       average = 0.0;
+      evidence = 0;
       held = 0;
       lock = 0;
     endfunction
@@ -148,14 +153,20 @@ package rfi_cell_model_pkg;
 
     // One symbol, with the canceller output, the slicer error and the level.
     // The tracking gear takes e(n) where the decision is safe, |e| < A/4,
-    // and v(n) elsewhere.
-    function void step(real canceller_out, real slicer_error, real level);
+    // and v(n) elsewhere. A flagged run pauses a pull-in and voids the lock
+    // evidence of a tracking cell.
+    function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0);
       real err;
       real g_re;
       real g_im;
       real detector;
       real step_size;
       if (!running()) return;
+      if (state == MODEL_PULLIN && run_flag) begin
+        phase = phase + freq;
+        phase = phase - $floor(phase);
+        return;
+      end
 
       detector = 0.0;
       begin : update
@@ -177,11 +188,11 @@ package rfi_cell_model_pkg;
       end
       phase = phase + freq + detector * 2.0 ** (-((state == MODEL_TRACK) ? kp_track : kp_pullin));
       phase = phase - $floor(phase);
-      bookkeeping();
+      bookkeeping(run_flag);
     endfunction
 
     // Gear, release and lock rules, once per symbol
-    function void bookkeeping();
+    function void bookkeeping(bit run_flag);
       real theta;
       if (state == MODEL_PULLIN) begin
         dwell++;
@@ -194,10 +205,12 @@ package rfi_cell_model_pkg;
         end else if (settled && power() >= det_thr) begin
           state = MODEL_TRACK;
           dwell = 0;
+          evidence = 0;
         end
       end else begin
         theta = 2.0 * average * norm() / power();
-        if (!held && power() >= det_thr && theta <= phase_thr && -theta <= phase_thr) held = 1;
+        evidence = (power() >= det_thr && !run_flag) ? evidence + 1 : 0;
+        if (!held && evidence >= confirm && theta <= phase_thr && -theta <= phase_thr) held = 1;
         dwell = (power() < rel_thr) ? dwell + 1 : 0;
         if (dwell >= rel_dwell) release_cell();
       end

@@ -26,6 +26,7 @@ module tb;
   eq_t                   slicer_error;
   level_t                level;
   logic                  adapt_ok;
+  logic                  run_active;
   eq_t                   estimate;
   freq_t                 freq_word;
   weight_t               weight_re;
@@ -34,7 +35,7 @@ module tb;
   logic                  busy;
   logic                  pullin;
   logic                  track;
-  logic                  retained;
+  logic                  freezing;
   logic                  lock;
   logic                  acquired;
   logic                  lost;
@@ -54,6 +55,7 @@ module tb;
       .slicer_error (slicer_error),
       .level        (level),
       .adapt_ok     (adapt_ok),
+      .run_active   (run_active),
       .estimate     (estimate),
       .freq_word    (freq_word),
       .weight_re    (weight_re),
@@ -62,7 +64,7 @@ module tb;
       .busy         (busy),
       .pullin       (pullin),
       .track        (track),
-      .retained     (retained),
+      .freezing     (freezing),
       .lock         (lock),
       .acquired     (acquired),
       .lost         (lost),
@@ -112,9 +114,11 @@ module tb;
     value.rfi_rel_thr = 16'd16;
     value.rfi_rel_dwell = 16'd2048;
     value.rfi_pullin_timeout = 20'd16384;
-    value.rfi_dup_dist = 16'd512;
-    value.rfi_dup_dwell = 16'd4096;
+    value.rfi_dup_dist = 16'd293;
+    value.rfi_dup_dwell = 20'd131072;
     value.rfi_phase_thr = 12'd256;
+    value.rfi_confirm = 20'd4096;
+    value.rfi_freeze = 20'd8192;
     return value;
   endfunction
 
@@ -128,7 +132,7 @@ module tb;
                         int'(cfg.pll_ki_track)
                     },
                     '{real'(cfg.rfi_det_thr) / 4096.0, real'(cfg.rfi_rel_thr) / 4096.0},
-                    '{int'(cfg.rfi_rel_dwell), int'(cfg.rfi_pullin_timeout)},
+                    '{int'(cfg.rfi_rel_dwell), int'(cfg.rfi_pullin_timeout), int'(cfg.rfi_confirm)},
                     real'(cfg.rfi_phase_thr) / 4096.0);
   endfunction
 
@@ -201,7 +205,7 @@ module tb;
 
     model_v   = ffe - model.estimate();
     model_e   = model_v - LEVEL * slice_real(model_v);
-    model.step(model_v, model_e, LEVEL);
+    model.step(model_v, model_e, LEVEL, run_active);
 
     // Residual tone at the slicer input, data and noise taken out
     design_residual += (real'(v_code) / EQ_SCALE - data - noise) ** 2;
@@ -246,6 +250,7 @@ module tb;
     canceller_out = '0;
     slicer_error = '0;
     adapt_ok = 1'b1;
+    run_active = 1'b0;
     level = level_t'(LEVEL_CODE);
     for (int k = 0; k < BCAST_DELAY; k++) begin
       v_pipe[k] = '0;
@@ -315,7 +320,7 @@ module tb;
              model.freq * WORD - tone_freq * WORD);
     expect_true(word_error() < 256.0 && word_error() > -256.0,
                 "design word within 256 LSB of the tone");
-    expect_true(lock && retained && model.lock, "design and model report lock");
+    expect_true(lock && dut.held && model.lock, "design and model report lock");
     expect_true(lock_events == 1 && lost_events == 0, "one acquired event and no lost event");
   endtask
 
@@ -462,6 +467,98 @@ module tb;
     expect_true(freed_at > 0, "cell frees itself");
   endtask
 
+  // Pull-in noise strong enough to carry the weight over the threshold into
+  // the tracking gear, where it must decay before the confirmation dwell ends
+  task automatic test_pullin_noise();
+    int tracked;
+    int freed_at;
+    int lock_cycles;
+    start_test(0.25, 33.0 * BIN, 0.0, 0.35);
+    tone_on = 1'b0;
+    give_bin(33);
+    tracked = 0;
+    freed_at = -1;
+    lock_cycles = 0;
+    for (int n = 0; n < 60000; n++) begin
+      step();
+      if (track) tracked++;
+      if (lock) lock_cycles++;
+      if (busy && track && dut.u_lock.held) begin
+        expect_true(0, "retention flag set without a tone");
+        break;
+      end
+      if (!busy) begin
+        if (freed_at < 0) freed_at = symbol;
+        give_bin(33);
+      end
+    end
+    $display("  pull-in noise: %0d symbols in tracking, %0d with lock, first free at %0d", tracked,
+             lock_cycles, freed_at);
+    expect_true(tracked > 0, "noise carried the cell into its tracking gear");
+    expect_true(lock_cycles == 0 && lock_events == 0 && !model.lock, "no lock without a tone");
+  endtask
+
+  // A flagged run pauses the pull-in, which then resumes and locks
+  task automatic test_run();
+    int design_at;
+    int model_at;
+    start_test(0.25, 18.3 * BIN, 0.0, 0.02);
+    cfg.rfi_freeze = 20'd600;
+    run_active = 1'b1;
+    give_bin(18);
+    run(3000);
+    $display("  handover in a run: pull-in %0b, weight %0d %0d, dwell %0d", pullin, weight_re,
+             weight_im, dut.dwell_count);
+    expect_true(pullin && weight_re == '0 && weight_im == '0, "pull-in paused with a zero weight");
+    expect_true(dut.dwell_count == '0, "pull-in counts stand still");
+    expect_true(freq_word == freq_t'(18) << ACQ_FREQ_SHIFT, "word held");
+    run_active = 1'b0;
+    run(300);
+    expect_true(freezing, "pull-in freezes the equalizer");
+    wait_track(16384, design_at, model_at);
+    $display("  after the run: model tracks at %0d, design at %0d", model_at, design_at);
+    expect_true(design_at > 0, "design reaches its tracking gear");
+    run(8192);
+    expect_true(lock && model.lock, "design and model lock after the run");
+  endtask
+
+  // The freeze ends after RFI_FREEZE symbols while the pull-in goes on
+  task automatic test_freeze();
+    int freeze_end;
+    start_test(0.25, 22.5 * BIN, 0.0, 0.02);
+    cfg.rfi_freeze = 20'd300;
+    cfg.rfi_pullin_timeout = 20'd2000;
+    tone_on = 1'b0;
+    give_bin(22);
+    step();
+    freeze_end = -1;
+    for (int n = 0; n < 1000; n++) begin
+      step();
+      if (!freezing && freeze_end < 0) freeze_end = n + 1;
+    end
+    $display("  freeze ends after %0d symbols of pull-in, pull-in %0b", freeze_end, pullin);
+    expect_true(freeze_end >= 299 && freeze_end <= 301, "freeze lasts RFI_FREEZE symbols");
+    expect_true(pullin, "pull-in continues after the freeze");
+  endtask
+
+  // A tone 1 dB above the detection threshold locks
+  task automatic test_weak();
+    int locked_at;
+    start_test($sqrt(40.0 / 4096.0), 27.25 * BIN, DRIFT, 0.02);
+    give_bin(27);
+    locked_at = -1;
+    for (int n = 0; n < 40000 && locked_at < 0; n++) begin
+      step();
+      if (lock) locked_at = symbol;
+      if (symbol % 1000 == 0)
+        $display("    %0d: busy %0b track %0b power %0d word error %0.1f", symbol, busy, track,
+                 power, word_error());
+      if (!busy) give_bin(27);
+    end
+    $display("  tone at 40 LSB of |w|^2: lock at %0d, power %0d", locked_at, power);
+    expect_true(locked_at > 0, "weak tone locks within 40000 symbols");
+  endtask
+
   task automatic report(string name);
     if (failures == 0) $display("TEST rfi_cell_%s PASSED", name);
     else $display("TEST rfi_cell_%s FAILED", name);
@@ -478,6 +575,10 @@ module tb;
       "preset": test_preset();
       "hold": test_hold();
       "noise": test_noise();
+      "pullin_noise": test_pullin_noise();
+      "run": test_run();
+      "freeze": test_freeze();
+      "weak": test_weak();
       default: begin
         $display("  unknown test %s", name);
         failures++;
@@ -487,14 +588,18 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[7] = '{
+  localparam string TESTS[11] = '{
       "pullin",
       "drift",
       "suppression",
       "release",
       "preset",
       "hold",
-      "noise"
+      "noise",
+      "pullin_noise",
+      "run",
+      "freeze",
+      "weak"
   };
 
   initial begin
