@@ -236,6 +236,12 @@ static const struct header_register registers[] = {
     {"ACQ_REST", AMQ_REG_ACQ_REST,
      AMQ_ACQ_REST_REST_MASK,
      1, AMQ_ACQ_REST_RESET},
+    {"RFI_CONFIRM", AMQ_REG_RFI_CONFIRM,
+     AMQ_RFI_CONFIRM_DWELL_MASK,
+     1, AMQ_RFI_CONFIRM_RESET},
+    {"RFI_FREEZE", AMQ_REG_RFI_FREEZE,
+     AMQ_RFI_FREEZE_LENGTH_MASK,
+     1, AMQ_RFI_FREEZE_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
