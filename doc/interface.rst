@@ -502,13 +502,13 @@ pull-in neither adapts its weight nor steers its PLL, and its pull-in counts
 the pull-in in that paused condition. The cell keeps subtracting its estimate
 at the word it holds. A cell in tracking keeps adapting during a run.
 
-Each pull-in freezes the FFE, DFE and level updates for at most
-``RFI_FREEZE`` symbols of pull-in, counted while the pull-in is not paused.
-After that the cell continues its pull-in until it settles or times out, and
-the equalizer adapts again. The cell's freeze flag is the one that the
-sequencer and the acquisition scan see as "a cell in pull-in". A spurious
-handover in BLIND therefore holds the equalizer for at most ``RFI_FREEZE``
-symbols before the pull-in timeout frees the cell.
+In TRAIN and TRACK each pull-in freezes the FFE, DFE and level updates for
+at most ``RFI_FREEZE`` symbols of pull-in, counted while the pull-in is not
+paused. After that the cell continues its pull-in until it settles or times
+out, and the equalizer adapts again. In BLIND a pull-in never freezes the
+equalizer, because the error of a preset that does not fit the cable yet
+shows spurious peaks that the scan hands over. The freeze flag is what the
+sequencer and the acquisition scan see as "a cell in pull-in".
 
 Lock
 ~~~~
@@ -579,10 +579,11 @@ are therefore resolved within ``RFI_DUP_DWELL`` symbols.
 
 Two tones that cross at a relative sweep of at least 5 kHz/ms are each
 suppressed by at least 25 dB outside the crossing window, and no decision is
-wrong. The crossing window lasts while their frequencies are within
-4 · ``RFI_DUP_DIST`` (8.75 kHz) of each other, and for 8,192 symbols after.
-Inside the window the two cells share both tones, and each tone alone is
-cancelled only as far as the other's beat allows.
+wrong. Inside the window each cell's weight also follows the other tone's
+beat, the PLLs see that beat as phase error, and the cells may trade tones.
+The window therefore lasts while the tones are closer than twice the
+tracking weight's bandwidth, 2^-W_TRACK/(2π) cycles per symbol (77.7 kHz at
+W_TRACK = 8), and for 16,384 symbols after they leave that distance.
 
 Other events
 ~~~~~~~~~~~~

@@ -24,6 +24,7 @@ module amq_rfi
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
 
   logic                      hold;
+  logic                      blind;
   logic                      free_all;
   eq_t                       estimate        [          CELLS];
   freq_t                     freq_word       [          CELLS];
@@ -49,6 +50,7 @@ module amq_rfi
 
   // Cell controls from the sequencer
   assign hold           = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
+  assign blind          = ctrl.state == ST_BLIND;
   assign free_all       = ctrl.cells_free || !regbus.cfg.rfi_en;
 
   // Subtract both estimates and saturate
@@ -126,9 +128,13 @@ module amq_rfi
       .duplicate(duplicate)
   );
 
+  // Pull-ins in BLIND never freeze the equalizer. The error of a preset that
+  // does not fit the cable yet shows spurious peaks, and freezing on each of
+  // their handovers would stall the blind start.
+  assign ctrl.cell_pullin        = blind ? '0 : freezing;
+
   // Status
   assign cells.cell_free         = ~busy;
-  assign ctrl.cell_pullin        = freezing;
   assign regbus.tone_lock        = lock;
   assign regbus.tone_busy        = busy;
   assign regbus.tone_track       = track;
