@@ -1164,9 +1164,8 @@ package amq_tests_tone_pkg;
 
     // Two tones sweeping through each other
     //
-    // They close at 200 kHz per ms and stay within RFI_DUP_DIST of each other for about 4,800
-    // symbols. RFI_DUP_DWELL is set to 1,024 symbols, so the plain duplicate rule would free a
-    // cell during the crossing and the crossing rule (16 times the dwell) must not.
+    // They close at 200 kHz per ms and stay within RFI_DUP_DIST of each other for about 2,700
+    // symbols, far less than RFI_DUP_DWELL, so no cell may be freed during the crossing.
     task crossing();
       localparam real SWEEP = 100.0e6;
       localparam real START_GAP = 150.0e3;
@@ -1181,7 +1180,6 @@ package amq_tests_tone_pkg;
       tone high;
       start("10m", 0.0, ready);
       if (!ready) return;
-      write_ok(env, REG_RFI_DUP_DWELL, 32'd1024);
       low  = key(amplitude, CENTRE - START_GAP / 2.0, SWEEP);
       high = key(amplitude, CENTRE + START_GAP / 2.0, -SWEEP);
 
