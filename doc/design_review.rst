@@ -112,3 +112,29 @@ is in the known-issues list of the README.
      - Lock hysteresis reports lock for a fading tone below the detection threshold.
      - A retention flag keeps the cell on the tone, and lock is reported only while \|w\|² is at or above the detection threshold.
      - ``top/tone_lock_invariant``, the tone cell proof of ``make formal``
+
+Second round
+------------
+
+The tone cell rules were reviewed again after tests that had passed on one
+seed failed on another. The rows below replace S4 and extend S5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 35 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R16
+     - high
+     - Two tones locked 0.82 bin apart never count as held apart, so when they cross the weaker cell is freed again and again for 6 ms. Two tones 2 MHz apart, one unkeyed at the crossing: the two cells split the remaining tone and stay exempt forever, so a third tone finds no cell.
+     - The duplicate rule keeps no history. The distance is the beat that one cell's weight follows to 25 dB at the tracking step (293 LSB, 2.19 kHz), so the cell it frees leaves nothing uncancelled. The dwell (16,384 symbols) outlasts a crossing at 20 kHz/ms each way and clears a true duplicate in time for a new tone. Farther apart both cells stay, and a cell without a tone is released by its weight.
+     - ``top/tone_crossing``, ``top/tone_crossing_s2``
+   * - S6
+     - high
+     - A tone removed while its cell is in pull-in: the weight, adapting from v(n) at the pull-in step, reaches the detection threshold on noise alone, the cell enters tracking and reports lock with no tone present.
+     - Lock rests on tracking-gear evidence only. The retention flag needs 4,096 consecutive tracking updates at or above the threshold, over which any carried-over weight decays by e^-16, and the threshold stands 12 dB over the tracking weight's noise floor. A pull-in pauses while a long run is flagged.
+     - ``top/tone_removed``, ``rfi_cell/pullin_noise``, ``rfi_cell/weak``, the tone cell proof of ``make formal``

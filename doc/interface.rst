@@ -571,19 +571,24 @@ one of them holds no tone. A cell without a tone of its own sees only the
 residual that the other cell leaves, so its weight decays and it is freed by
 the release rule.
 
-``RFI_DUP_DWELL`` is longer than two tones take to pass through
-2 · ``RFI_DUP_DIST`` at the slowest crossing served, 5 kHz/ms between them
-(109,151 symbols), so crossing tones keep both cells. Its reset value is
-131,072 symbols. Two cells on one tone, for example one tone handed to both,
-are therefore resolved within ``RFI_DUP_DWELL`` symbols.
+``RFI_DUP_DWELL`` (reset value 16,384 symbols) is longer than two tones that
+cross at the requirement's drift, 20 kHz/ms each way, stay within
+``RFI_DUP_DIST`` of each other (13,644 symbols), so such a crossing keeps both
+cells. It is short enough that two cells on one tone, for example one tone
+handed to both or a tone unkeyed while the cells crossed, are resolved and the
+freed cell can take a new tone within the 40,000-symbol target. In a slower
+crossing the weaker cell is freed while the tones are within
+``RFI_DUP_DIST``, the other cell cancels both, and the scan hands the second
+tone to the freed cell again as the tones separate.
 
 Two tones that cross at a relative sweep of at least 5 kHz/ms are each
 suppressed by at least 25 dB outside the crossing window, and no decision is
 wrong. Inside the window each cell's weight also follows the other tone's
-beat, the PLLs see that beat as phase error, and the cells may trade tones.
-The window therefore lasts while the tones are closer than twice the
-tracking weight's bandwidth, 2^-W_TRACK/(2π) cycles per symbol (77.7 kHz at
-W_TRACK = 8), and for 16,384 symbols after they leave that distance.
+beat, the PLLs see that beat as phase error, and the cells may trade tones or
+be freed and handed a tone again. The window lasts while the tones are closer
+than twice the tracking weight's bandwidth, 2^-W_TRACK/(2π) cycles per symbol
+(77.7 kHz at W_TRACK = 8), and for 16,384 symbols after they leave that
+distance.
 
 Other events
 ~~~~~~~~~~~~
@@ -865,7 +870,7 @@ RFI_REL_THR           15:0    THRESHOLD        16       \|w\|² in U4.12
 RFI_REL_DWELL         15:0    DWELL            2048
 RFI_PULLIN_TIMEOUT    19:0    TIMEOUT          16384
 RFI_DUP_DIST          15:0    DISTANCE         293      beat followed to 25 dB at W_TRACK 8
-RFI_DUP_DWELL         19:0    DWELL            131072
+RFI_DUP_DWELL         19:0    DWELL            16384
 RFI_PHASE_THR         11:0    THRESHOLD        256
 ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
 ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift

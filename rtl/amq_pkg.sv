@@ -382,7 +382,7 @@ package amq_pkg;
       rfi_rel_dwell: 16'd2048,
       rfi_pullin_timeout: 20'd16384,
       rfi_dup_dist: 16'd293,
-      rfi_dup_dwell: 20'd131072,
+      rfi_dup_dwell: 20'd16384,
       rfi_phase_thr: 12'd256,
       rfi_confirm: 20'd4096,
       rfi_freeze: 20'd8192,

@@ -551,7 +551,7 @@
 /* RFI_DUP_DWELL (RW) */
 #define AMQ_RFI_DUP_DWELL_DWELL_SHIFT                0u
 #define AMQ_RFI_DUP_DWELL_DWELL_MASK                 0x000FFFFFu
-#define AMQ_RFI_DUP_DWELL_RESET                      0x00020000u
+#define AMQ_RFI_DUP_DWELL_RESET                      0x00004000u
 
 /* RFI_PHASE_THR (RW) */
 #define AMQ_RFI_PHASE_THR_THRESHOLD_SHIFT            0u

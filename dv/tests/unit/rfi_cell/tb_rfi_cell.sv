@@ -115,7 +115,7 @@ module tb;
     value.rfi_rel_dwell = 16'd2048;
     value.rfi_pullin_timeout = 20'd16384;
     value.rfi_dup_dist = 16'd293;
-    value.rfi_dup_dwell = 20'd131072;
+    value.rfi_dup_dwell = 20'd16384;
     value.rfi_phase_thr = 12'd256;
     value.rfi_confirm = 20'd4096;
     value.rfi_freeze = 20'd8192;
