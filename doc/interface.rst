@@ -497,18 +497,19 @@ phase by D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol,
 with KP and KI from ``RFI_PLL`` for the gear.
 
 While the front end flags a long run or is in its run hold-off, a cell in
-pull-in neither adapts its weight nor steers its PLL, and its pull-in counts
-(settle window, timeout, freeze) stand still. A handover during a run starts
-the pull-in in that paused condition. The cell keeps subtracting its estimate
-at the word it holds. A cell in tracking keeps adapting during a run.
+pull-in neither adapts its weight nor steers its PLL, and no settle window
+ends. Its pull-in timeout and freeze count on, so a run flag that does not
+clear cannot hold a cell. A handover during a run starts the pull-in in that
+paused condition. The cell keeps subtracting its estimate at the word it
+holds. A cell in tracking keeps adapting during a run.
 
-In TRAIN and TRACK each pull-in freezes the FFE, DFE and level updates for
-at most ``RFI_FREEZE`` symbols of pull-in, counted while the pull-in is not
-paused. After that the cell continues its pull-in until it settles or times
-out, and the equalizer adapts again. In BLIND a pull-in never freezes the
-equalizer, because the error of a preset that does not fit the cable yet
-shows spurious peaks that the scan hands over. The freeze flag is what the
-sequencer and the acquisition scan see as "a cell in pull-in".
+In TRAIN and TRACK each pull-in freezes the FFE, DFE and level updates for at
+most ``RFI_FREEZE`` symbols of pull-in. After that the cell continues its
+pull-in until it settles or times out, and the equalizer adapts again. In
+BLIND a pull-in never freezes the equalizer, because the error of a preset
+that does not fit the cable yet shows spurious peaks that the scan hands over.
+The freeze flag is what the sequencer and the acquisition scan see as "a cell
+in pull-in".
 
 Lock
 ~~~~
@@ -524,8 +525,9 @@ stayed at or above ``RFI_DET_THR`` for ``RFI_CONFIRM`` consecutive tracking
 updates and the phase test passes: 2 · avg(Im{g · w*})/\|w\|² over 256 updates
 within ``RFI_PHASE_THR`` (in 2^-12 rad). An update with \|w\|² below
 ``RFI_DET_THR``, a flagged run or its hold-off, and every return to pull-in
-restart the count. Once set, the flag stays set while the cell tracks. The
-reported lock rises while the flag is set and \|w\|² reaches 9/8 of
+restart the count. The flag clears when \|w\|² drops below ``RFI_DET_THR`` and
+on every return to pull-in, so a weight that rises again must be confirmed
+again. The reported lock rises while the flag is set and \|w\|² reaches 9/8 of
 ``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. The
 cell is freed when \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
 symbols, and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols of

@@ -172,6 +172,7 @@ module amq_rfi_cell
   logic                               settle_boundary;
   logic                               settled;
   freq_t                              window_freq;
+  logic                               window_broken;
   freq_t                              freq_distance;
 
   logic                               detected;
@@ -245,7 +246,8 @@ module amq_rfi_cell
   assign tracking = state == CELL_TRACK;
 
   // A pull-in stands still while the front end flags a long run, so the DC
-  // of the run is never taken for a tone
+  // of the run is never taken for a tone. Its timeout keeps counting, so a
+  // run flag that never clears cannot hold the cell.
   assign paused   = (state == CELL_PULLIN) && run_active;
 
   // Oscillator and loop filter
@@ -498,16 +500,23 @@ module amq_rfi_cell
   assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
   assign freq_distance = (freq_word >= window_freq) ? freq_word - window_freq : window_freq - freq_word;
 
+  // A window that a run has cut short only restarts the comparison
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      settled     <= 1'b0;
-      window_freq <= '0;
+      settled       <= 1'b0;
+      window_freq   <= '0;
+      window_broken <= 1'b0;
     end else if (start_pullin) begin
-      settled     <= 1'b0;
-      window_freq <= (state == CELL_FREE) ? handover_freq : freq_word;
+      settled       <= 1'b0;
+      window_freq   <= (state == CELL_FREE) ? handover_freq : freq_word;
+      window_broken <= 1'b0;
+    end else if (paused) begin
+      settled       <= 1'b0;
+      window_broken <= 1'b1;
     end else if (settle_boundary) begin
-      settled     <= freq_distance <= SETTLE_DIST;
-      window_freq <= freq_word;
+      settled       <= !window_broken && (freq_distance <= SETTLE_DIST);
+      window_freq   <= freq_word;
+      window_broken <= 1'b0;
     end
   end
 
@@ -517,7 +526,7 @@ module amq_rfi_cell
     if (start_pullin || (state == CELL_PULLIN && state_next == CELL_TRACK)) begin
       dwell_count_next = '0;
       dwell_enable     = 1'b1;
-    end else if (state == CELL_PULLIN && !paused) begin
+    end else if (state == CELL_PULLIN) begin
       dwell_count_next = dwell_count + DWELL_W'(!(&dwell_count));
       dwell_enable     = 1'b1;
     end else if (state == CELL_TRACK && (faint || dwell_count != '0)) begin

@@ -86,8 +86,11 @@ module amq_rfi_lock
 
   assign confirmed = confirm_count >= confirm;
 
-  // Retention and reported lock
-  assign held_next = stay_track && (held || (tracking && confirmed && detected && phase_ok));
+  // Retention and reported lock. The flag drops with the weight, so a weight
+  // that comes back, for example fed by another cell's pull-in at a nearby
+  // frequency, must be confirmed again.
+  assign held_next = stay_track && ((held && update_detected) ||
+      (tracking && confirmed && detected && phase_ok));
 
   // Lock falls below the threshold and rises again only 1/8 above it, so a
   // weight that decays through the threshold raises one event

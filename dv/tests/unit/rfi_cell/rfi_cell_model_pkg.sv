@@ -210,6 +210,7 @@ package rfi_cell_model_pkg;
       end else begin
         theta = 2.0 * average * norm() / power();
         evidence = (power() >= det_thr && !run_flag) ? evidence + 1 : 0;
+        if (power() < det_thr) held = 0;
         if (!held && evidence >= confirm && theta <= phase_thr && -theta <= phase_thr) held = 1;
         dwell = (power() < rel_thr) ? dwell + 1 : 0;
         if (dwell >= rel_dwell) release_cell();

@@ -503,14 +503,14 @@ module tb;
     int design_at;
     int model_at;
     start_test(0.25, 18.3 * BIN, 0.0, 0.02);
-    cfg.rfi_freeze = 20'd600;
+    cfg.rfi_freeze = 20'd4000;
     run_active = 1'b1;
     give_bin(18);
     run(3000);
     $display("  handover in a run: pull-in %0b, weight %0d %0d, dwell %0d", pullin, weight_re,
              weight_im, dut.dwell_count);
     expect_true(pullin && weight_re == '0 && weight_im == '0, "pull-in paused with a zero weight");
-    expect_true(dut.dwell_count == '0, "pull-in counts stand still");
+    expect_true(dut.dwell_count >= 2990 && !dut.settled, "timeout counts, settle test waits");
     expect_true(freq_word == freq_t'(18) << ACQ_FREQ_SHIFT, "word held");
     run_active = 1'b0;
     run(300);
