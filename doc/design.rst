@@ -138,7 +138,8 @@ Tone cancellation
     frequencies are closer than the beat that one weight follows to 25 dB,
     so the cell freed by that rule leaves nothing uncancelled. A pull-in
     pauses while the front end flags a long run, and it freezes the equalizer
-    for a bounded time only.
+    for a bounded time only. During the blind start a pull-in runs beside the
+    path, so a spurious peak costs the equalizer neither time nor noise.
 
 Sequencer
 ---------

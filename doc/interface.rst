@@ -482,7 +482,7 @@ numerically controlled oscillator (NCO) whose word is the tone frequency in
 cycles per symbol (``tone0_freq``, ``tone1_freq``), a complex weight w and a
 second-order PLL. The canceller output is v(n) = FFE output - est0 - est1,
 with est = Re{w · exp(jφ(n))}, saturated to s3.10 at the fixed canceller
-stage. A free cell contributes exactly zero, has every enable off and reports
+stage (see below for a cell that pulls in during BLIND). A free cell contributes exactly zero, has every enable off and reports
 no lock. Its frequency port keeps its last word (0 after reset).
 
 A cell starts in its pull-in gear when the acquisition scan hands it a word.
@@ -496,12 +496,22 @@ normalized by the power of two at or below max(\|w\|², 2^-8), and it steps the
 phase by D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol,
 with KP and KI from ``RFI_PLL`` for the gear.
 
+A cell in pull-in whose word moves more than one bin (2^17 LSB) away from the
+word it was handed is freed, because the scan hands over a word within half a
+bin of a real tone, and a word that strays farther follows noise.
+
 While the front end flags a long run or is in its run hold-off, a cell in
 pull-in neither adapts its weight nor steers its PLL, and no settle window
 ends. Its pull-in timeout and freeze count on, so a run flag that does not
 clear cannot hold a cell. A handover during a run starts the pull-in in that
 paused condition. The cell keeps subtracting its estimate at the word it
 holds. A cell in tracking keeps adapting during a run.
+
+In BLIND a cell in pull-in works beside the path. Its estimate is kept out of
+v(n), and its own weight and PLL adapt from v(n) less its own estimate. The
+estimate enters v(n) once the cell reaches its tracking gear or the state
+leaves BLIND. This keeps the noise of a pull-in weight on a spurious peak out
+of the blind start, whose MSE must fall below its handover threshold.
 
 In TRAIN and TRACK each pull-in freezes the FFE, DFE and level updates for at
 most ``RFI_FREEZE`` symbols of pull-in. After that the cell continues its

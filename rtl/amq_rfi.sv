@@ -46,15 +46,29 @@ module amq_rfi
   logic                      canceller_high;
   logic                      canceller_low;
   eq_t                       canceller_value;
-  eq_t                       canceller_delay [CANCELLER_DELAY];
+  eq_t                       canceller_delay [CANCELLER_DELAY-1];
+  logic        [  CELLS-1:0] shadow;
+  eq_t                       excluded        [          CELLS];
+  eq_t                       excluded_delay  [          CELLS] [CANCELLER_DELAY-1];
+  logic signed [  SUM_W-1:0] view_sum        [          CELLS];
+  logic        [  CELLS-1:0] view_high;
+  logic        [  CELLS-1:0] view_low;
+  eq_t                       view_value      [          CELLS];
+  eq_t                       canceller_view  [          CELLS];
 
   // Cell controls from the sequencer
   assign hold           = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
   assign blind          = ctrl.state == ST_BLIND;
   assign free_all       = ctrl.cells_free || !regbus.cfg.rfi_en;
 
-  // Subtract both estimates and saturate
-  assign canceller_sum  = SUM_W'(eq_in.data) - SUM_W'(estimate[0]) - SUM_W'(estimate[1]);
+  // A cell that pulls in during BLIND works beside the path. Its estimate is
+  // kept out of v(n), because the noise of a pull-in weight on a spurious
+  // peak would hold the blind start above its MSE threshold.
+  assign shadow         = blind ? pullin : '0;
+
+  // Subtract the estimates in the path and saturate
+  assign canceller_sum  = SUM_W'(eq_in.data) - (shadow[0] ? '0 : SUM_W'(estimate[0])) -
+      (shadow[1] ? '0 : SUM_W'(estimate[1]));
   assign canceller_high = canceller_sum > SUM_W'(EQ_MAX);
   assign canceller_low  = canceller_sum < SUM_W'(EQ_MIN);
 
@@ -69,11 +83,41 @@ module amq_rfi
     else eq_out.data <= canceller_value;
   end
 
-  // Delay v(n) to its broadcast for the pull-in gradient
+  // Delay v(n) and each estimate kept out of it to the broadcast
+  always_ff @(posedge clk) begin
+    for (int n = 0; n < CELLS; n++) begin
+      if (!rst_n) excluded[n] <= '0;
+      else excluded[n] <= shadow[n] ? estimate[n] : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (|running) begin
       canceller_delay[0] <= eq_out.data;
-      for (int k = 1; k < CANCELLER_DELAY; k++) canceller_delay[k] <= canceller_delay[k-1];
+      for (int k = 1; k < CANCELLER_DELAY - 1; k++) canceller_delay[k] <= canceller_delay[k-1];
+      for (int n = 0; n < CELLS; n++) begin
+        excluded_delay[n][0] <= excluded[n];
+        for (int k = 1; k < CANCELLER_DELAY - 1; k++)
+          excluded_delay[n][k] <= excluded_delay[n][k-1];
+      end
+    end
+  end
+
+  // Each cell sees v(n) less its own estimate where that was kept out
+  for (genvar index = 0; index < CELLS; index++) begin : g_view
+    assign view_sum[index] = SUM_W'(canceller_delay[CANCELLER_DELAY-2]) -
+        SUM_W'(excluded_delay[index][CANCELLER_DELAY-2]);
+    assign view_high[index] = view_sum[index] > SUM_W'(EQ_MAX);
+    assign view_low[index] = view_sum[index] < SUM_W'(EQ_MIN);
+
+    always_comb begin
+      if (view_high[index]) view_value[index] = EQ_MAX;
+      else if (view_low[index]) view_value[index] = EQ_MIN;
+      else view_value[index] = view_sum[index][EQ_W-1:0];
+    end
+
+    always_ff @(posedge clk) begin
+      if (running[index]) canceller_view[index] <= view_value[index];
     end
   end
 
@@ -89,7 +133,7 @@ module amq_rfi
         .handover     (cells.handover && (cells.handover_cell == index)),
         .handover_freq(cells.handover_freq),
         .duplicate    (duplicate[index]),
-        .canceller_out(canceller_delay[CANCELLER_DELAY-1]),
+        .canceller_out(canceller_view[index]),
         .slicer_error (dec.error),
         .level        (dec.level),
         .adapt_ok     (dec.adapt_ok),
@@ -147,7 +191,9 @@ module amq_rfi
 
   always_ff @(posedge clk) begin
     if (!rst_n) regbus.sat_rfi <= 1'b0;
-    else regbus.sat_rfi <= (|cell_clip) || canceller_high || canceller_low;
+    else
+      regbus.sat_rfi <= (|cell_clip) || canceller_high || canceller_low ||
+          (|(running & (view_high | view_low)));
   end
 
 endmodule

@@ -84,6 +84,7 @@ module amq_rfi_cell
   // Pull-in settles once the word moves less than 1/64 bin in 512 symbols
   localparam int SETTLE_WINDOW_W = 9;
   localparam freq_t SETTLE_DIST = freq_t'(1) << (ACQ_FREQ_SHIFT - 6);
+  localparam freq_t STRAY_DIST = freq_t'(1) << ACQ_FREQ_SHIFT;
 
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
@@ -168,6 +169,9 @@ module amq_rfi_cell
   logic                               faint;
   logic                               paused;
   logic                               pullin_expired;
+  freq_t                              origin_freq;
+  freq_t                              origin_distance;
+  logic                               strayed;
   logic                               released;
   logic                               settle_boundary;
   logic                               settled;
@@ -208,7 +212,7 @@ module amq_rfi_cell
         end
       end
       CELL_PULLIN: begin
-        if (free_all || pullin_expired || duplicate) begin
+        if (free_all || pullin_expired || strayed || duplicate) begin
           state_next = CELL_FREE;
           flush      = 1'b1;
         end else if (hold) begin
@@ -495,6 +499,16 @@ module amq_rfi_cell
     if (!rst_n) power <= '0;
     else if (flush || power_enable) power <= power_next;
   end
+
+  // A pull-in that strays a bin from the word it was handed follows noise,
+  // because the scan's word is within half a bin of a real tone
+  always_ff @(posedge clk) begin
+    if (state == CELL_FREE && take_handover) origin_freq <= handover_freq;
+  end
+
+  assign origin_distance = (freq_word >= origin_freq) ? freq_word - origin_freq :
+      origin_freq - freq_word;
+  assign strayed = origin_distance > STRAY_DIST;
 
   // Settle test in pull-in, release and timeout counts
   assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
