@@ -481,9 +481,10 @@ Two tone cells sit between the FFE and the slicer. Each runs a 24-bit
 numerically controlled oscillator (NCO) whose word is the tone frequency in
 cycles per symbol (``tone0_freq``, ``tone1_freq``), a complex weight w and a
 second-order PLL. The canceller output is v(n) = FFE output - est0 - est1,
-with est = Re{w · exp(jφ(n))}, saturated to s3.10 at the fixed canceller
-stage (see below for a cell that pulls in during BLIND). A free cell contributes exactly zero, has every enable off and reports
-no lock. Its frequency port keeps its last word (0 after reset).
+with est = Re{w · exp(jφ(n))}, saturated to s3.10 at the fixed canceller stage
+(see below for a cell that pulls in during BLIND). A free cell contributes
+exactly zero, has every enable off and reports no lock. Its frequency port
+keeps its last word (0 after reset).
 
 A cell starts in its pull-in gear when the acquisition scan hands it a word.
 In pull-in the weight and the PLL adapt from v(n). The cell moves to its
@@ -501,11 +502,12 @@ word it was handed is freed, because the scan hands over a word within half a
 bin of a real tone, and a word that strays farther follows noise.
 
 While the front end flags a long run or is in its run hold-off, a cell in
-pull-in neither adapts its weight nor steers its PLL, and no settle window
-ends. Its pull-in timeout and freeze count on, so a run flag that does not
-clear cannot hold a cell. A handover during a run starts the pull-in in that
-paused condition. The cell keeps subtracting its estimate at the word it
-holds. A cell in tracking keeps adapting during a run.
+pull-in holds its weight at zero, does not steer its PLL, and ends no settle
+window. It keeps its word and PLL integrator and resumes its pull-in from a
+zero weight once the flag clears. Its pull-in timeout and freeze count on, so
+a run flag that does not clear cannot hold a cell. A handover during a run
+starts the pull-in in that paused condition. A cell in tracking keeps adapting
+during a run.
 
 In BLIND a cell in pull-in works beside the path. Its estimate is kept out of
 v(n), and its own weight and PLL adapt from v(n) less its own estimate. The
@@ -576,7 +578,7 @@ with at most 25 dB of residual. A component of e(n) that rotates at Ω rad per
 symbol against the cell's oscillator is left by the tracking weight at
 \|1 - H\| = Ω / sqrt(Ω² + 2^-2(W_TRACK+1)). A residual of 25 dB (0.0562)
 gives Ω = 0.0563 · 2^-(W_TRACK+1), which is 293 LSB of the frequency word
-(2.19 kHz) at W_TRACK = 8. Two cells that close share the tones between them,
+(2.19 kHz) at W_TRACK = 8. Two cells this close share the tones between them,
 and the cell that stays cancels both to 25 dB, so freeing the weaker cell
 loses nothing. Farther apart both cells stay, whether they hold two tones or
 one of them holds no tone. A cell without a tone of its own sees only the

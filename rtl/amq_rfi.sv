@@ -83,7 +83,7 @@ module amq_rfi
     else eq_out.data <= canceller_value;
   end
 
-  // Delay v(n) and each estimate kept out of it to the broadcast
+  // Register each estimate kept out of v(n)
   always_ff @(posedge clk) begin
     for (int n = 0; n < CELLS; n++) begin
       if (!rst_n) excluded[n] <= '0;
@@ -91,8 +91,13 @@ module amq_rfi
     end
   end
 
+  // Reset the delay lines, because a cell's view of v(n) feeds the saturation flag
   always_ff @(posedge clk) begin
-    if (|running) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CANCELLER_DELAY - 1; k++) canceller_delay[k] <= '0;
+      for (int n = 0; n < CELLS; n++)
+        for (int k = 0; k < CANCELLER_DELAY - 1; k++) excluded_delay[n][k] <= '0;
+    end else if (|running) begin
       canceller_delay[0] <= eq_out.data;
       for (int k = 1; k < CANCELLER_DELAY - 1; k++) canceller_delay[k] <= canceller_delay[k-1];
       for (int n = 0; n < CELLS; n++) begin

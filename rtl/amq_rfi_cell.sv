@@ -249,9 +249,9 @@ module amq_rfi_cell
   assign running  = (state == CELL_PULLIN) || (state == CELL_TRACK);
   assign tracking = state == CELL_TRACK;
 
-  // A pull-in stands still while the front end flags a long run, so the DC
-  // of the run is never taken for a tone. Its timeout keeps counting, so a
-  // run flag that never clears cannot hold the cell.
+  // A pull-in waits with a zero weight while the front end flags a long run,
+  // so the DC of the run is never taken for a tone. Its timeout keeps
+  // counting, so a run flag that never clears cannot hold the cell.
   assign paused   = (state == CELL_PULLIN) && run_active;
 
   // Oscillator and loop filter
@@ -416,7 +416,7 @@ module amq_rfi_cell
     if (!rst_n) begin
       acc_re <= '0;
       acc_im <= '0;
-    end else if (flush) begin
+    end else if (flush || paused) begin
       acc_re <= '0;
       acc_im <= '0;
     end else if (gradient_valid && running) begin
@@ -490,14 +490,14 @@ module amq_rfi_cell
   end
 
   always_comb begin
-    if (flush) power_next = '0;
+    if (flush || paused) power_next = '0;
     else if (power_enable) power_next = power_value;
     else power_next = power;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) power <= '0;
-    else if (flush || power_enable) power <= power_next;
+    else if (flush || paused || power_enable) power <= power_next;
   end
 
   // A pull-in that strays a bin from the word it was handed follows noise,
