@@ -501,6 +501,10 @@ A cell in pull-in whose word moves more than one bin (2^17 LSB) away from the
 word it was handed is freed, because the scan hands over a word within half a
 bin of a real tone, and a word that strays farther follows noise.
 
+A running cell whose word falls below a quarter bin (2^15 LSB, 244 kHz) is
+freed in either gear. That band belongs to offset removal and the BLW loop,
+and their residual wander would otherwise hold a cell there.
+
 While the front end flags a long run or is in its run hold-off, a cell in
 pull-in holds its weight at zero, does not steer its PLL, and ends no settle
 window. It keeps its word and PLL integrator and resumes its pull-in from a

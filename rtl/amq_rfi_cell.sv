@@ -85,6 +85,7 @@ module amq_rfi_cell
   localparam int SETTLE_WINDOW_W = 9;
   localparam freq_t SETTLE_DIST = freq_t'(1) << (ACQ_FREQ_SHIFT - 6);
   localparam freq_t STRAY_DIST = freq_t'(1) << ACQ_FREQ_SHIFT;
+  localparam freq_t LOW_EDGE = freq_t'(1) << (ACQ_FREQ_SHIFT - 2);
 
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
@@ -172,6 +173,7 @@ module amq_rfi_cell
   freq_t                              origin_freq;
   freq_t                              origin_distance;
   logic                               strayed;
+  logic                               too_low;
   logic                               released;
   logic                               settle_boundary;
   logic                               settled;
@@ -212,7 +214,7 @@ module amq_rfi_cell
         end
       end
       CELL_PULLIN: begin
-        if (free_all || pullin_expired || strayed || duplicate) begin
+        if (free_all || pullin_expired || strayed || too_low || duplicate) begin
           state_next = CELL_FREE;
           flush      = 1'b1;
         end else if (hold) begin
@@ -226,7 +228,7 @@ module amq_rfi_cell
         end
       end
       default: begin
-        if (free_all || released || duplicate) begin
+        if (free_all || released || too_low || duplicate) begin
           state_next = CELL_FREE;
           flush      = 1'b1;
         end else if (hold) begin
@@ -509,6 +511,10 @@ module amq_rfi_cell
   assign origin_distance = (freq_word >= origin_freq) ? freq_word - origin_freq :
       origin_freq - freq_word;
   assign strayed = origin_distance > STRAY_DIST;
+
+  // The band below a quarter bin belongs to offset removal and the BLW loop,
+  // whose residual wander would otherwise hold a cell there
+  assign too_low = freq_word < LOW_EDGE;
 
   // Settle test in pull-in, release and timeout counts
   assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
