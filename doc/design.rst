@@ -139,7 +139,9 @@ Tone cancellation
     so the cell freed by that rule leaves nothing uncancelled. A pull-in
     pauses while the front end flags a long run, and it freezes the equalizer
     for a bounded time only. During the blind start a pull-in runs beside the
-    path, so a spurious peak costs the equalizer neither time nor noise.
+    path, so a spurious peak costs the equalizer neither time nor noise. A
+    cell whose frequency falls below a quarter bin is freed, because the
+    residual wander of the baseline loop would otherwise hold it there.
 
 Sequencer
 ---------

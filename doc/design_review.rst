@@ -136,5 +136,5 @@ seed failed on another. The rows below replace S4 and extend S5.
    * - S6
      - high
      - A tone removed while its cell is in pull-in: the weight, adapting from v(n) at the pull-in step, reaches the detection threshold on noise alone, the cell enters tracking and reports lock with no tone present.
-     - Lock rests on tracking-gear evidence only. The retention flag needs 4,096 consecutive tracking updates at or above the threshold, over which any carried-over weight decays by e^-16, and the threshold stands 12 dB over the tracking weight's noise floor. A pull-in pauses while a long run is flagged.
-     - ``top/tone_removed``, ``rfi_cell/pullin_noise``, ``rfi_cell/weak``, the tone cell proof of ``make formal``
+     - Lock rests on tracking-gear evidence only. The retention flag needs 4,096 consecutive tracking updates at or above the threshold, over which any carried-over weight decays by e^-16, and the threshold stands 12 dB over the tracking weight's noise floor. A pull-in waits with a zero weight while a long run is flagged, and a cell whose word falls below a quarter bin, the band of the baseline-wander loop, is freed.
+     - ``top/tone_removed``, ``top/tone_lock_invariant``, ``rfi_cell/pullin_noise``, ``rfi_cell/weak``, the tone cell proof of ``make formal``
