@@ -118,7 +118,7 @@ Second round
 
 The plan was changed for the misses measured on the first implementation, and
 a reviewer with no part in the changes worked cases through them. The rows
-below cover those changes.
+below cover those changes. R16 replaces S4, and S7 extends S5.
 
 .. list-table::
    :header-rows: 1
@@ -149,3 +149,13 @@ below cover those changes.
      - The FFE engine writes two cycles after the error while the DFE, level and slow BLW write in the cycle of the error, so one strobe enables coefficient registers in two cycles and the cycles with any enable come to 0.109 per cycle against the limit of 1/16.
      - The DFE, level and slow BLW updates carry their operands two cycles and write in the FFE engine's cycle, with the same squash rules.
      - ``top/power_10m``, ``top/power_10m_quiet`` (cycles with any coefficient enable)
+   * - R16
+     - high
+     - Two tones locked 0.82 bin apart never count as held apart, so when they cross the weaker cell is freed again and again for 6 ms. Two tones 2 MHz apart, one unkeyed at the crossing: the two cells split the remaining tone and stay exempt forever, so a third tone finds no cell.
+     - The duplicate rule keeps no history. The distance is the beat that one cell's weight follows to 25 dB at the tracking step (293 LSB, 2.19 kHz), so the cell it frees leaves nothing uncancelled. The dwell (16,384 symbols) outlasts a crossing at 20 kHz/ms each way and clears a true duplicate in time for a new tone. Farther apart both cells stay, and a cell without a tone is released by its weight.
+     - ``top/tone_crossing``, ``top/tone_crossing_s2``
+   * - S7
+     - high
+     - A tone removed while its cell is in pull-in: the weight, adapting from v(n) at the pull-in step, reaches the detection threshold on noise alone, the cell enters tracking and reports lock with no tone present.
+     - Lock rests on tracking-gear evidence only. The retention flag needs 4,096 consecutive tracking updates at or above the threshold, over which any carried-over weight decays by e^-16, and the threshold stands 12 dB over the tracking weight's noise floor. A pull-in waits with a zero weight while a long run is flagged, and a cell whose word falls below a quarter bin, the band of the baseline-wander loop, is freed.
+     - ``top/tone_removed``, ``top/tone_lock_invariant``, ``rfi_cell/pullin_noise``, ``rfi_cell/weak``, the tone cell proof of ``make formal``

@@ -75,6 +75,8 @@
 #define AMQ_REG_ORDER_LIMIT                          0x320u
 #define AMQ_REG_LOSS_DWELL                           0x324u
 #define AMQ_REG_ACTIVITY_MAX                         0x328u
+#define AMQ_REG_RFI_CONFIRM                          0x360u
+#define AMQ_REG_RFI_FREEZE                           0x364u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -551,12 +553,12 @@
 /* RFI_DUP_DIST (RW) */
 #define AMQ_RFI_DUP_DIST_DISTANCE_SHIFT              0u
 #define AMQ_RFI_DUP_DIST_DISTANCE_MASK               0x0000FFFFu
-#define AMQ_RFI_DUP_DIST_RESET                       0x00000200u
+#define AMQ_RFI_DUP_DIST_RESET                       0x00000125u
 
 /* RFI_DUP_DWELL (RW) */
 #define AMQ_RFI_DUP_DWELL_DWELL_SHIFT                0u
-#define AMQ_RFI_DUP_DWELL_DWELL_MASK                 0x0000FFFFu
-#define AMQ_RFI_DUP_DWELL_RESET                      0x00001000u
+#define AMQ_RFI_DUP_DWELL_DWELL_MASK                 0x000FFFFFu
+#define AMQ_RFI_DUP_DWELL_RESET                      0x00004000u
 
 /* RFI_PHASE_THR (RW) */
 #define AMQ_RFI_PHASE_THR_THRESHOLD_SHIFT            0u
@@ -594,5 +596,14 @@
 #define AMQ_ACTIVITY_MAX_MAXIMUM_SHIFT               0u
 #define AMQ_ACTIVITY_MAX_MAXIMUM_MASK                0x00000FFFu
 #define AMQ_ACTIVITY_MAX_RESET                       0x00000700u
+/* RFI_CONFIRM (RW) */
+#define AMQ_RFI_CONFIRM_DWELL_SHIFT                  0u
+#define AMQ_RFI_CONFIRM_DWELL_MASK                   0x000FFFFFu
+#define AMQ_RFI_CONFIRM_RESET                        0x00001000u
+
+/* RFI_FREEZE (RW) */
+#define AMQ_RFI_FREEZE_LENGTH_SHIFT                  0u
+#define AMQ_RFI_FREEZE_LENGTH_MASK                   0x000FFFFFu
+#define AMQ_RFI_FREEZE_RESET                         0x00002000u
 
 #endif

@@ -245,6 +245,12 @@ static const struct header_register registers[] = {
     {"ACTIVITY_MAX", AMQ_REG_ACTIVITY_MAX,
      AMQ_ACTIVITY_MAX_MAXIMUM_MASK,
      1, AMQ_ACTIVITY_MAX_RESET},
+    {"RFI_CONFIRM", AMQ_REG_RFI_CONFIRM,
+     AMQ_RFI_CONFIRM_DWELL_MASK,
+     1, AMQ_RFI_CONFIRM_RESET},
+    {"RFI_FREEZE", AMQ_REG_RFI_FREEZE,
+     AMQ_RFI_FREEZE_LENGTH_MASK,
+     1, AMQ_RFI_FREEZE_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */

@@ -102,7 +102,7 @@ are those of the customer's requirements.
 | Layout at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +822.0 ps (WC) and worst hold slack +12.7 ps (BC) per unit and +3,289.1 ps and +13.8 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 97.9 % of lines, 95.7 % of branches, 32 of 32 cover points | `make coverage` |
-| Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold: all proved | `make formal` |
+| Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
 ## Physical design
 
@@ -174,16 +174,11 @@ not fail `make ci`, and below.
 | Item | Reason |
 | --- | --- |
 | `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr`, `top/power_tone_check`, `top/power_burst_check`, `top/latency_prune` | The tests were written for the one-shot prune pass. They stop waiting at the first passing check, before the last step of the stepwise policy, and measure while the strobe is still at decimation 1, the burst test expects a check after the re-adapt part alone, and the latency test waits for a retry after a failed check, which the stepwise policy does not make. Latency is exact in every pruning state that the latency test reaches. Waiting for the end of the policy, 2 taps stay live. Cycles with a BLW enable stay above 1 in 16 until the slow BLW write moves to the FFE engine's write cycle and runs stop using the fast gear in TRACK. |
-| `top/tone_cable_swap` | On its seed the acquisition scan hands a spurious tone at 54.7 MHz to a cell 1,400 symbols after the real tone is keyed, and the pull-in holds the scan for 23,000 symbols, so the real tone reaches 17.8 dB at 40,000 symbols. The two-cycle DFE and level write changed the path to this point. Three other seeds pass. |
-| `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
-| `top/tone_removed` | A tone removed while its cell is in pull-in: the cell reports lock later at a weight power just above the detection threshold with no tone present. |
-| `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
-| `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
-| `top/tone_am_bursts_s2` | Amplitude-modulated tones with bursts (second seed): one tone gets no cell and the other reaches 18.2 dB. |
 | `top/loops_dead_cable_tones` | The test still bounds signal loss by two activity windows (4,117 symbols). The specification now holds bad windows for `LOSS_DWELL`, so signal loss comes at 83,054 symbols against the specified bound of 83,984. |
-| `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | MSE after the prune policy on 10 m | The policy measures its reference and its checks at decimation 1. Once the decimation applies, the slow BLW gear updates one symbol in 16 and follows the transformer droop less closely, so the 10 m MSE is 2 to 4 dB worse than during the policy (about 0.5 dB on 100 m), with no tap pruned as well as with the policy's taps. A failed step's restore brings the MSE back to within the guard at the end of the policy, but not against the decimated MSE afterwards. |
 | Update rate counted by cycle | The FFE, DFE and level writes of a strobe land in one cycle. The slow BLW write still lands two cycles earlier, and the fast BLW gear runs during reported runs in TRACK, so the cycles with any coefficient enable come to 0.113 to 0.119 per cycle on 10 m. |
+| `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner reaches 26.8 dB at 40,000 symbols but only 20.9 dB across a 1,024-symbol run. Until the tone is cancelled it keeps the long-run flag raised, so pull-ins wait with a zero weight and time out, and the baseline-wander loop absorbs part of the tone. No cell locks where no tone is. |
+| `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for up to 8,192 symbols (`RFI_FREEZE`), and 69 decisions are wrong. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
