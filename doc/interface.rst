@@ -520,23 +520,65 @@ Tone acquisition
 ----------------
 
 The scan works on the slicer error, taking e(n) when \|e(n)\| < A/4 and the
-slicer input y(n) otherwise. Erased symbols enter as zero. A periodic Hann
-window (peak 1) precedes eight Goertzel lanes, each of which runs one bin k
-at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover the 64
-bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE`` dwells and
-the powers are summed. The power of a bin is the mean over those dwells of
-\|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of amplitude a
-at a bin centre gives 1024 · a².
+slicer input y(n) otherwise. Erased and guarded symbols enter as zero. A
+periodic Hann window (peak 1) precedes eight Goertzel lanes, each of which runs
+one bin k at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover
+the 64 bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE``
+dwells and the powers are summed. The power p(k) of a bin is the mean over those
+dwells of \|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of
+amplitude a at a bin centre gives 1024 · a².
 
-Bin 0 is always masked. At the end of a scan, the largest bin is handed to the
-lowest-numbered free cell as the word k · 2^17 if its power exceeds
-``ACQ_DET_THR`` and if peak · 63 exceeds the sum of the 63 unmasked bins times
-2^``ACQ_CFG.FLOOR_RATIO``. At most one handover happens per scan, and only a
-cell that is free at the start of the cycle can take it. The scan pauses while
-any cell is in pull-in, rests ``ACQ_REST`` symbols between scans, and idles
-with its enables off while both cells are busy, while ``CTRL.ACQ_EN`` is 0, and
-outside BLIND, TRAIN and TRACK. While any cell is in pull-in, FFE, DFE and
-level updates are frozen.
+Error from a misadjusted level or equalizer has the spectrum of the MLT-3
+symbols, which peaks near bin 16 at about 3 times its mean. Each power is
+therefore whitened by a constant table before the peak and the floor are taken:
+q(k) = floor(p(k) · W(k) / 4096), saturated to U16.8, with
+
+    W(k) = round(4096 · Pmean / P(k)),   k = 1 to 63,
+
+where P(k) is the expected windowed bin power of scrambled MLT-3 symbols,
+P(k) = sum over d from -127 to 127 of 2^(-\|d\|/2) · cos(πd/4) · c(d) ·
+cos(2πkd/128), c(d) is the autocorrelation of the Hann window at lag d, and
+Pmean is the mean of P(k) over bins 1 to 63. W ranges from 1346 (bin 16) to
+20586 (bin 63). MLT-3 error whitens to a flat spectrum, while a tone keeps its
+line.
+
+Bin 0 is always masked. The peak is the bin k* from 1 to 63 with the largest
+q(k), the lowest such bin on a tie. The floor F is the sum of q(k) over bins 1
+to 63 other than k* and its neighbours k* - 1 and k* + 1, and n is the number of
+bins in that sum (60, or 61 when k* is 1 or 63). At the end of a scan, k* is
+handed to the lowest-numbered free cell as the word k* · 2^17 if all of these
+hold:
+
+* p(k*) exceeds ``ACQ_DET_THR``;
+* 4 · n · q(k*) exceeds F · ``ACQ_CFG.FLOOR_RATIO``, so the whitened peak
+  stands above the mean of the floor bins by the ratio in quarters;
+* the level error over the scan is small: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
+  at most L, where S is the sum of e(n) · a(n) and L the sum of A over the fed
+  symbols with a(n) = ±1 that are neither erased nor guarded.
+
+A far-end amplitude step or a level that has not settled shows in S, because its
+error follows the decisions, while a tone is uncorrelated with them. At most one
+handover happens per scan, and only a cell that is free at the start of the
+cycle can take it.
+
+The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
+is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
+when either begins, so the DC of a long run is never taken for a tone in bin 1.
+The scan idles with its enables off while both cells are busy, while
+``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. While any cell is in
+pull-in, FFE, DFE and level updates are frozen.
+
+The reset values follow from the whitened statistics. Before cancellation,
+the symbols that enter as y(n) add the data to the scan, whose whitened
+spectrum is flat. A -6 dB tone near bin 16 then stands only about 3 times above
+the floor mean, so ``FLOOR_RATIO`` is 12 (3.0). Flat error reaches that ratio
+in most scans (the largest of 60 whitened powers, each the mean of two
+exponential variables, exceeds r times their mean with a chance of about
+60 · e^(-2r) · (1 + 2r)), so flat error is kept out by the absolute threshold
+and by the level guard. A 1.5 dB amplitude step gives a level error of 0.16 A
+to 0.19 A, and the level loop takes it below A / 8 only when the error power is
+far below ``ACQ_DET_THR``. Two -6 dB tones keyed at once bias S / L by less
+than A / 16, so ``LEVEL_GUARD`` is 3 (A / 8).
 
 Reset
 -----
@@ -678,7 +720,7 @@ Offset  Name                   Access  Contents
 0x2D0   RFI_DUP_DIST           RW      [15:0] duplicate distance, frequency LSB
 0x2D4   RFI_DUP_DWELL          RW      [15:0] duplicate dwell in symbols
 0x2D8   RFI_PHASE_THR          RW      [11:0] phase error limit for lock
-0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
+0x2E0   ACQ_CFG                RW      scan averaging, floor ratio and level guard
 0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
 ======  =====================  ======  ================================================
@@ -788,7 +830,8 @@ RFI_DUP_DIST          15:0    DISTANCE         512
 RFI_DUP_DWELL         15:0    DWELL            4096
 RFI_PHASE_THR         11:0    THRESHOLD        256
 ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
-ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
+ACQ_CFG               9:4     FLOOR_RATIO      12       whitened peak over floor mean, in 1/4
+ACQ_CFG               14:12   LEVEL_GUARD      3        void a scan at a level error of A/2^GUARD
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
 ====================  ======  ===============  =======  ====================================
