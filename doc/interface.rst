@@ -533,14 +533,16 @@ symbols, which peaks near bin 16 at about 3 times its mean. Each power is
 therefore whitened by a constant table before the peak and the floor are taken:
 q(k) = floor(p(k) · W(k) / 4096), saturated to U16.8, with
 
-    W(k) = round(4096 · Pmean / P(k)),   k = 1 to 63,
+    W(k) = min(4096, round(4096 · Pmean / P(k))),   k = 1 to 63,
 
 where P(k) is the expected windowed bin power of scrambled MLT-3 symbols,
 P(k) = sum over d from -127 to 127 of 2^(-\|d\|/2) · cos(πd/4) · c(d) ·
 cos(2πkd/128), c(d) is the autocorrelation of the Hann window at lag d, and
 Pmean is the mean of P(k) over bins 1 to 63. W ranges from 1346 (bin 16) to
-20586 (bin 63). MLT-3 error whitens to a flat spectrum, while a tone keeps its
-line.
+4096 (bins 27 to 63). MLT-3 error is flattened to at most its mean, while a
+tone keeps its line. The table never raises a bin, because the weak upper bins
+hold harmonics of the folded tones and the noise that the FFE lifts on long
+cables.
 
 Bin 0 is always masked. The peak is the bin k* from 1 to 63 with the largest
 q(k), the lowest such bin on a tie. The floor F is the sum of q(k) over bins 1
@@ -552,12 +554,13 @@ hold:
 * p(k*) exceeds ``ACQ_DET_THR``;
 * 4 · n · q(k*) exceeds F · ``ACQ_CFG.FLOOR_RATIO``, so the whitened peak
   stands above the mean of the floor bins by the ratio in quarters;
-* the level error over the scan is small: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
-  at most L, where S is the sum of e(n) · a(n) and L the sum of A over the fed
-  symbols with a(n) = ±1 that are neither erased nor guarded.
+* the error does not follow the decisions: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
+  at most N, where N is the number of fed symbols with a(n) = ±1 that are
+  neither erased nor guarded, and S is the number of those with
+  e(n) · a(n) > 0 minus the number with e(n) · a(n) < 0.
 
-A far-end amplitude step or a level that has not settled shows in S, because its
-error follows the decisions, while a tone is uncorrelated with them. At most one
+A far-end amplitude step or a level that has not settled gives e(n) · a(n) one
+sign on nearly every such symbol, while a tone splits the signs. At most one
 handover happens per scan, and only a cell that is free at the start of the
 cycle can take it.
 
@@ -568,17 +571,18 @@ The scan idles with its enables off while both cells are busy, while
 ``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. While any cell is in
 pull-in, FFE, DFE and level updates are frozen.
 
-The reset values follow from the whitened statistics. Before cancellation,
-the symbols that enter as y(n) add the data to the scan, whose whitened
-spectrum is flat. A -6 dB tone near bin 16 then stands only about 3 times above
-the floor mean, so ``FLOOR_RATIO`` is 12 (3.0). Flat error reaches that ratio
-in most scans (the largest of 60 whitened powers, each the mean of two
-exponential variables, exceeds r times their mean with a chance of about
+The reset values follow from these statistics. Before cancellation, the
+symbols that enter as y(n) add the data to the scan, whose whitened spectrum is
+flat. A -6 dB tone near bin 16 then stands only about 3 times above the floor
+mean, so ``FLOOR_RATIO`` is 12 (3.0). Flat error reaches that ratio in most
+scans (the largest of 60 whitened powers, each the mean of two exponential
+variables, exceeds r times their mean with a chance of about
 60 · e^(-2r) · (1 + 2r)), so flat error is kept out by the absolute threshold
-and by the level guard. A 1.5 dB amplitude step gives a level error of 0.16 A
-to 0.19 A, and the level loop takes it below A / 8 only when the error power is
-far below ``ACQ_DET_THR``. Two -6 dB tones keyed at once bias S / L by less
-than A / 16, so ``LEVEL_GUARD`` is 3 (A / 8).
+and by the level guard. A level error of 1.5 dB or more gives \|S\| / N above
+0.97 at the line noise of 100 m, while one or two tones of up to 0.8 A at the
+slicer give at most 0.3, so ``LEVEL_GUARD`` is 1 (one half). Once the level
+loop has taken the error below the line noise, the error power is far below
+``ACQ_DET_THR``.
 
 Reset
 -----
@@ -831,7 +835,7 @@ RFI_DUP_DWELL         15:0    DWELL            4096
 RFI_PHASE_THR         11:0    THRESHOLD        256
 ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
 ACQ_CFG               9:4     FLOOR_RATIO      12       whitened peak over floor mean, in 1/4
-ACQ_CFG               14:12   LEVEL_GUARD      3        void a scan at a level error of A/2^GUARD
+ACQ_CFG               14:12   LEVEL_GUARD      1        void a scan at \|S\|/N above 2^-LEVEL_GUARD
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
 ====================  ======  ===============  =======  ====================================

@@ -155,7 +155,7 @@ module amq_acq
   // Scan permission
   assign scan_allowed = regbus.cfg.acq_en && !ctrl.init && (|cells.cell_free) &&
       ((ctrl.state == ST_BLIND) || (ctrl.state == ST_TRAIN) || (ctrl.state == ST_TRACK));
-  assign pulling = |ctrl.cell_pullin;
+  assign pulling = (|ctrl.cell_pullin) || ctrl.run_active;
   assign rest_done = rest_count >= regbus.cfg.acq_rest;
 
   always_comb begin
@@ -245,6 +245,23 @@ module amq_acq
     end
   end
 
+  localparam int GUARD_W = $clog2(ACQ_DWELL * ACQ_BINS / ACQ_LANES) + REPEAT_W + 1;
+  localparam int GUARD_SCALED_W = GUARD_W + 7;
+
+  logic                             scan_usable;
+  eq_t                              scan_error;
+  symbol_t                          scan_symbol;
+  logic                             guard_use;
+  logic                             guard_same;
+  logic signed [       GUARD_W-1:0] guard_sum;
+  logic        [       GUARD_W-1:0] guard_count;
+  logic        [       GUARD_W-1:0] guard_magnitude;
+  logic        [GUARD_SCALED_W-1:0] guard_scaled;
+  logic                             guard_ok;
+  logic        [   ACQ_POWER_W-1:0] peak_power;
+  logic        [         BIN_W-1:0] floor_count;
+  logic                             white_clip;
+
   // Scan the slicer error. Where |e| reaches a quarter level the decision may
   // be wrong and e folds a strong tone into harmonics, so the slicer input
   // of that symbol is taken, which holds the tone unfolded.
@@ -253,8 +270,32 @@ module amq_acq
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
 
   always_ff @(posedge clk) begin
-    if (start_scan || state == ACQ_SCAN) scan_input <= decision_safe ? dec.error : dec.slicer_in;
+    if (start_scan || state == ACQ_SCAN) begin
+      scan_input  <= decision_safe ? dec.error : dec.slicer_in;
+      scan_usable <= dec.adapt_ok;
+      scan_error  <= dec.error;
+      scan_symbol <= dec.symbol;
+    end
   end
+
+  // Level guard: count the signs of e a over the fed +-1 symbols. A level
+  // error gives them one sign, a tone splits them.
+  assign guard_use  = feed && scan_usable && (scan_symbol != SYM_ZERO);
+  assign guard_same = (scan_error > 0) == (scan_symbol == SYM_POS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_scan) begin
+      guard_sum   <= '0;
+      guard_count <= '0;
+    end else if (guard_use) begin
+      if (scan_error != 0) guard_sum <= guard_same ? guard_sum + 1'b1 : guard_sum - 1'b1;
+      guard_count <= guard_count + 1'b1;
+    end
+  end
+
+  assign guard_magnitude = guard_sum[GUARD_W-1] ? -guard_sum : guard_sum;
+  assign guard_scaled = GUARD_SCALED_W'(guard_magnitude) << regbus.cfg.acq_level_guard;
+  assign guard_ok = guard_scaled <= GUARD_SCALED_W'(guard_count);
 
   // Windowed error
   amq_acq_window #(
@@ -264,7 +305,7 @@ module amq_acq
       .rst_n       (rst_n),
       .feed        (feed),
       .error       (scan_input),
-      .adapt_ok    (dec.adapt_ok),
+      .adapt_ok    (scan_usable),
       .index       (sample_index),
       .tag_in      (feed_tag),
       .sample      (sample),
@@ -350,15 +391,18 @@ module amq_acq
       .power_final  (&power_tag[TAG_W-1-:GROUP_W]),
       .done         (peak_done),
       .peak         (peak),
+      .peak_power   (peak_power),
       .peak_bin     (peak_bin),
-      .floor_sum    (floor_sum)
+      .floor_sum    (floor_sum),
+      .floor_count  (floor_count),
+      .clip         (white_clip)
   );
 
-  // Peak above the threshold and above the floor mean times 2^FLOOR_RATIO.
-  // The mean is over the 63 unmasked bins, so both sides are scaled by 63.
-  assign peak_scaled = (RATIO_W'(peak) << BIN_W) - RATIO_W'(peak);
-  assign floor_scaled = RATIO_W'(floor_sum) << regbus.cfg.acq_floor_ratio;
-  assign found = (peak > regbus.cfg.acq_det_thr) && (peak_scaled > floor_scaled);
+  // Raw peak above the threshold, whitened peak above the floor mean times
+  // FLOOR_RATIO / 4, and no level error
+  assign peak_scaled = RATIO_W'(peak) * RATIO_W'({floor_count, 2'b00});
+  assign floor_scaled = RATIO_W'(floor_sum) * RATIO_W'(regbus.cfg.acq_floor_ratio);
+  assign found = (peak_power > regbus.cfg.acq_det_thr) && (peak_scaled > floor_scaled) && guard_ok;
 
   // Hand the peak to the lowest-numbered free cell
   always_ff @(posedge clk) begin
@@ -381,7 +425,7 @@ module amq_acq
 
   always_ff @(posedge clk) begin
     if (!rst_n) regbus.sat_acq <= 1'b0;
-    else regbus.sat_acq <= (|lane_clip) || power_clip;
+    else regbus.sat_acq <= (|lane_clip) || power_clip || white_clip;
   end
 
 endmodule

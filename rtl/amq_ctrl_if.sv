@@ -61,5 +61,5 @@ interface amq_ctrl_if;
       input state, input gear, input preset_load, input init, input cells_free,
       output cell_pullin);
 
-  modport acq(input state, input init, input cell_pullin);
+  modport acq(input state, input init, input run_active, input cell_pullin);
 endinterface

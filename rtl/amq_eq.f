@@ -20,6 +20,7 @@ rtl/amq_rfi_weight.sv
 rtl/amq_rfi_cell.sv
 rtl/amq_rfi_pair.sv
 rtl/amq_rfi.sv
+rtl/amq_acq_whiten_pkg.sv
 rtl/amq_acq_window.sv
 rtl/amq_acq_lane.sv
 rtl/amq_acq_power.sv

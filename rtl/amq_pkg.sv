@@ -299,7 +299,8 @@ package amq_pkg;
     logic [11:0] rfi_phase_thr;
     // tone acquisition
     logic [2:0] acq_avg;
-    logic [3:0] acq_floor_ratio;
+    logic [5:0] acq_floor_ratio;
+    logic [2:0] acq_level_guard;
     logic [ACQ_POWER_W-1:0] acq_det_thr;
     logic [15:0] acq_rest;
   } cfg_t;
@@ -381,7 +382,8 @@ package amq_pkg;
       rfi_dup_dwell: 16'd4096,
       rfi_phase_thr: 12'd256,
       acq_avg: 3'd1,
-      acq_floor_ratio: 4'd2,
+      acq_floor_ratio: 6'd12,
+      acq_level_guard: 3'd1,
       acq_det_thr: 24'd2048,
       acq_rest: 16'd1024
   };

@@ -551,10 +551,12 @@ module amq_regs_map
 
       REG_ACQ_CFG: begin
         read_word[2:0] = config_q.acq_avg;
-        read_word[7:4] = config_q.acq_floor_ratio;
+        read_word[9:4] = config_q.acq_floor_ratio;
+        read_word[14:12] = config_q.acq_level_guard;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.acq_avg = write_word[2:0];
-        config_next.acq_floor_ratio = write_word[7:4];
+        config_next.acq_floor_ratio = write_word[9:4];
+        config_next.acq_level_guard = write_word[14:12];
       end
 
       REG_ACQ_DET_THR: begin

@@ -560,8 +560,10 @@
 #define AMQ_ACQ_CFG_AVERAGE_SHIFT                    0u
 #define AMQ_ACQ_CFG_AVERAGE_MASK                     0x00000007u
 #define AMQ_ACQ_CFG_FLOOR_RATIO_SHIFT                4u
-#define AMQ_ACQ_CFG_FLOOR_RATIO_MASK                 0x000000F0u
-#define AMQ_ACQ_CFG_RESET                            0x00000021u
+#define AMQ_ACQ_CFG_FLOOR_RATIO_MASK                 0x000003F0u
+#define AMQ_ACQ_CFG_LEVEL_GUARD_SHIFT                12u
+#define AMQ_ACQ_CFG_LEVEL_GUARD_MASK                 0x00007000u
+#define AMQ_ACQ_CFG_RESET                            0x000010C1u
 
 /* ACQ_DET_THR (RW) */
 #define AMQ_ACQ_DET_THR_THRESHOLD_SHIFT              0u

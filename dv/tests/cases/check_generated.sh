@@ -14,6 +14,8 @@ echo "gen-check: MMSE bounds"
 (cd "$out/cases" && python3 "$here/mmse.py" --all --out "$out/cases") > "$out/mmse.log" 2>&1 || { echo "mmse.py failed"; exit 1; }
 echo "gen-check: presets"
 (cd "$out/cases" && python3 "$here/gen_presets.py" --out "$out/rtl/amq_preset_pkg.sv") > "$out/presets.log" 2>&1 || { echo "gen_presets.py failed"; exit 1; }
+echo "gen-check: whitening table"
+python3 "$here/gen_whiten.py" --output "$out/rtl/amq_acq_whiten_pkg.sv" > "$out/whiten.log" 2>&1 || { echo "gen_whiten.py failed"; exit 1; }
 
 # Compare with the committed files
 status=0
@@ -24,9 +26,11 @@ for file in "$here"/cable_*.txt "$here"/mmse_*.txt; do
     status=1
   fi
 done
-if ! cmp -s "$root/rtl/amq_preset_pkg.sv" "$out/rtl/amq_preset_pkg.sv"; then
-  echo "gen-check: rtl/amq_preset_pkg.sv differs from its generator's output"
-  status=1
-fi
+for name in amq_preset_pkg.sv amq_acq_whiten_pkg.sv; do
+  if ! cmp -s "$root/rtl/$name" "$out/rtl/$name"; then
+    echo "gen-check: rtl/$name differs from its generator's output"
+    status=1
+  fi
+done
 [ $status -eq 0 ] && echo "gen-check: generated files match"
 exit $status
