@@ -183,7 +183,13 @@ package amq_tests_tone_pkg;
     real power[ACQ_BINS];
     int average;
     real threshold;
-    int floor_shift;
+    real floor_ratio;
+    int guard_shift;
+    real whiten[ACQ_BINS];
+    real white[ACQ_BINS];
+    real guard_sum;
+    real guard_level;
+    int floor_count;
     int position;
     int dwell;
     bit running;
@@ -214,7 +220,9 @@ package amq_tests_tone_pkg;
       end
       average = 1 << int'(CFG_RESET.acq_avg);
       threshold = real'(CFG_RESET.acq_det_thr) / 256.0;
-      floor_shift = int'(CFG_RESET.acq_floor_ratio);
+      floor_ratio = real'(CFG_RESET.acq_floor_ratio) / 4.0;
+      guard_shift = int'(CFG_RESET.acq_level_guard);
+      whiten_table();
       running = 0;
       last_busy = 0;
       pending = 0;
@@ -225,8 +233,30 @@ package amq_tests_tone_pkg;
       mismatches = 0;
     endfunction
 
+    // Inverse of the windowed MLT-3 bin power, normalized to its mean over bins 1 to 63
+    local function void whiten_table();
+      real expected_power[ACQ_BINS];
+      real mean = 0.0;
+      for (int k = 1; k < ACQ_BINS; k++) begin
+        expected_power[k] = 0.0;
+        for (int d = -(DWELL - 1); d < DWELL; d++) begin
+          real lag_window = 0.0;
+          for (int m = 0; m + (d < 0 ? -d : d) < DWELL; m++)
+            lag_window += window[m] * window[m+(d<0 ? -d : d)];
+          expected_power[k] += 2.0 ** (-real'(d < 0 ? -d : d) / 2.0) * $cos(TWO_PI * real'(d) / 8.0) *
+              lag_window * $cos(TWO_PI * real'(k * d) / real'(DWELL));
+        end
+        mean += expected_power[k] / 63.0;
+      end
+      whiten[0] = 0.0;
+      for (int k = 1; k < ACQ_BINS; k++)
+        whiten[k] = expected_power[k] > mean ? mean / expected_power[k] : 1.0;
+    endfunction
+
     local function void restart();
       running = 1;
+      guard_sum = 0.0;
+      guard_level = 0.0;
       position = 0;
       dwell = 0;
       foreach (bin_re[k]) begin
@@ -257,6 +287,13 @@ package amq_tests_tone_pkg;
 
       // Sample of the scan: the error, or the slicer input for a large error
       level = real'(probe_level);
+      if (!probe_erase && probe_usable) begin
+        int decision = int'((real'(probe_slicer_in) - real'(probe_error)) / level);
+        if (decision != 0) begin
+          if (probe_error != 0) guard_sum += (decision * probe_error > 0) ? 1.0 : -1.0;
+          guard_level += 1.0;
+        end
+      end
       if (probe_erase || !probe_usable) x = 0.0;
       else if (4.0 * magnitude(real'(probe_error)) < level) x = real'(probe_error) / 1024.0;
       else x = real'(probe_slicer_in) / 1024.0;
@@ -293,16 +330,27 @@ package amq_tests_tone_pkg;
     local function void decide(longint cycle);
       real margin = 10.0 ** (CLOSE_DB / 10.0);
       real floor_limit;
+      real guard_error;
       scan_powers();
-      best_bin  = peak_of(power);
+      foreach (white[k]) white[k] = power[k] * whiten[k];
+      best_bin  = peak_of(white);
       floor_sum = 0.0;
-      for (int k = 1; k < ACQ_BINS; k++) floor_sum += power[k];
+      floor_count = 0;
+      for (int k = 1; k < ACQ_BINS; k++) begin
+        if (k < best_bin - 1 || k > best_bin + 1) begin
+          floor_sum += white[k];
+          floor_count++;
+        end
+      end
       best_power = power[best_bin];
-      floor_limit = floor_sum * real'(1 << floor_shift) / 63.0;
-      expected = best_power > threshold && best_power > floor_limit;
+      floor_limit = floor_sum * floor_ratio / real'(floor_count);
+      guard_error = magnitude(guard_sum) * real'(1 << guard_shift);
+      expected = best_power > threshold && white[best_bin] > floor_limit &&
+          guard_error <= guard_level;
       unsure = magnitude(to_db(best_power) - to_db(threshold)) < CLOSE_DB ||
-          magnitude(to_db(best_power) - to_db(floor_limit)) < CLOSE_DB;
-      foreach (candidates[k]) candidates[k] = (k > 0 && power[k] * margin >= best_power);
+          magnitude(to_db(white[best_bin]) - to_db(floor_limit)) < CLOSE_DB ||
+          magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB;
+      foreach (candidates[k]) candidates[k] = (k > 0 && white[k] * margin >= white[best_bin]);
       decided_cycle = cycle;
       pending = 1;
       scans++;
@@ -338,8 +386,8 @@ package amq_tests_tone_pkg;
           else if (!candidates[bin]) begin
             string ranking = "";
             for (int k = 1; k < ACQ_BINS; k++) begin
-              if (power[k] * 4.0 >= best_power)
-                ranking = {ranking, $sformatf(" %0d:%.2f", k, power[k])};
+              if (white[k] * 4.0 >= white[best_bin])
+                ranking = {ranking, $sformatf(" %0d:%.2f", k, white[k])};
             end
             env.note({"model bins within 6 dB of the peak:", ranking});
             report(cycle, $sformatf(
@@ -369,10 +417,10 @@ package amq_tests_tone_pkg;
     endfunction
 
     function real worst_margin();
-      real floor_limit = floor_sum * real'(1 << floor_shift) / 63.0;
+      real floor_limit = floor_sum * floor_ratio / real'(floor_count);
       real margin = to_db(best_power) - to_db(threshold);
-      if (to_db(best_power) - to_db(floor_limit) < margin)
-        margin = to_db(best_power) - to_db(floor_limit);
+      if (to_db(white[best_bin]) - to_db(floor_limit) < margin)
+        margin = to_db(white[best_bin]) - to_db(floor_limit);
       return margin;
     endfunction
 
