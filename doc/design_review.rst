@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults that they could
 show. A second reading of the plan against the requirements added the cases
-S1 to S5. Every fault below was fixed in the design, and the last column names
-the test or run that covers it. A case whose covering test does not pass yet
+S1 to S5, and a second review round after the first measurements added the
+rows from R15 on. Every fault below was fixed in the design, and the last
+column names the test or run that covers it. A case whose covering test does not pass yet
 is in the known-issues list of the README.
 
 .. list-table::
