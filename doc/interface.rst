@@ -530,7 +530,7 @@ amplitude a at a bin centre gives 1024 · a².
 
 Error from a misadjusted level or equalizer has the spectrum of the MLT-3
 symbols, which peaks near bin 16 at about 3 times its mean. Each power is
-therefore whitened by a constant table before the peak and the floor are taken:
+therefore whitened by a constant table before it is compared with the floor:
 q(k) = floor(p(k) · W(k) / 4096), saturated to U16.8, with
 
     W(k) = min(4096, round(4096 · Pmean / P(k))),   k = 1 to 63,
@@ -545,7 +545,8 @@ hold harmonics of the folded tones and the noise that the FFE lifts on long
 cables.
 
 Bin 0 is always masked. The peak is the bin k* from 1 to 63 with the largest
-q(k), the lowest such bin on a tie. The floor F is the sum of q(k) over bins 1
+p(k), the lowest such bin on a tie. It is taken before whitening, so that a
+harmonic of a folded tone in an upper bin never outranks the tone itself. The floor F is the sum of q(k) over bins 1
 to 63 other than k* and its neighbours k* - 1 and k* + 1, and n is the number of
 bins in that sum (60, or 61 when k* is 1 or 63). At the end of a scan, k* is
 handed to the lowest-numbered free cell as the word k* · 2^17 if all of these

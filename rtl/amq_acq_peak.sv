@@ -109,9 +109,9 @@ module amq_acq_peak
   assign clip = bin_valid && high;
   assign white_masked = white_bin == '0;
 
-  // Track the largest whitened bin with its two neighbours. Bins arrive in
-  // increasing order, so the left neighbour is the previous bin and the right
-  // one is the next bin that does not take over the peak.
+  // Track the largest bin with the whitened powers of it and its two
+  // neighbours. Bins arrive in increasing order, so the left neighbour is the
+  // previous bin and the right one is the next bin that does not take over.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       total_sum     <= '0;
@@ -127,7 +127,7 @@ module amq_acq_peak
     end else if (white_valid) begin
       total_sum <= total_sum + FLOOR_SUM_W'(white);
       previous  <= white;
-      if (white > peak) begin
+      if (white_power > peak_power) begin
         peak          <= white;
         peak_power    <= white_power;
         peak_bin      <= white_bin;
