@@ -333,7 +333,7 @@ package amq_tests_tone_pkg;
       real guard_error;
       scan_powers();
       foreach (white[k]) white[k] = power[k] * whiten[k];
-      best_bin  = peak_of(white);
+      best_bin  = peak_of(power);
       floor_sum = 0.0;
       floor_count = 0;
       for (int k = 1; k < ACQ_BINS; k++) begin
@@ -350,7 +350,7 @@ package amq_tests_tone_pkg;
       unsure = magnitude(to_db(best_power) - to_db(threshold)) < CLOSE_DB ||
           magnitude(to_db(white[best_bin]) - to_db(floor_limit)) < CLOSE_DB ||
           magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB;
-      foreach (candidates[k]) candidates[k] = (k > 0 && white[k] * margin >= white[best_bin]);
+      foreach (candidates[k]) candidates[k] = (k > 0 && power[k] * margin >= best_power);
       decided_cycle = cycle;
       pending = 1;
       scans++;
@@ -386,8 +386,8 @@ package amq_tests_tone_pkg;
           else if (!candidates[bin]) begin
             string ranking = "";
             for (int k = 1; k < ACQ_BINS; k++) begin
-              if (white[k] * 4.0 >= white[best_bin])
-                ranking = {ranking, $sformatf(" %0d:%.2f", k, white[k])};
+              if (power[k] * 4.0 >= best_power)
+                ranking = {ranking, $sformatf(" %0d:%.2f", k, power[k])};
             end
             env.note({"model bins within 6 dB of the peak:", ranking});
             report(cycle, $sformatf(
