@@ -546,9 +546,10 @@ cables.
 
 Bin 0 is always masked. The peak is the bin k* from 1 to 63 with the largest
 p(k), the lowest such bin on a tie. It is taken before whitening, so that a
-harmonic of a folded tone in an upper bin never outranks the tone itself. The floor F is the sum of q(k) over bins 1
-to 63 other than k* and its neighbours k* - 1 and k* + 1, and n is the number of
-bins in that sum (60, or 61 when k* is 1 or 63). At the end of a scan, k* is
+harmonic of a folded tone in an upper bin never outranks the tone itself. The
+floor F is the sum of q(k) over bins 1 to 63 other than k* and its neighbours
+k* - 1 and k* + 1, and n is the number of bins in that sum (60, or 61 when k*
+is 1 or 63). At the end of a scan, k* is
 handed to the lowest-numbered free cell as the word k* · 2^17 if all of these
 hold:
 
@@ -558,10 +559,13 @@ hold:
 * the error does not follow the decisions: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
   at most N, where N is the number of fed symbols with a(n) = ±1 that are
   neither erased nor guarded, and S is the number of those with
-  e(n) · a(n) > 0 minus the number with e(n) · a(n) < 0.
+  e(n) · a(n) > 0 minus the number with e(n) · a(n) < 0;
+* the same holds with the previous decision a(n - 1) in place of a(n), where
+  a(n - 1) is the decision of the symbol broadcast just before n, erased or not.
 
 A far-end amplitude step or a level that has not settled gives e(n) · a(n) one
-sign on nearly every such symbol, while a tone splits the signs. At most one
+sign on nearly every such symbol, and DFE taps fitted to the old amplitude do
+the same to e(n) · a(n - 1), while a tone splits the signs. At most one
 handover happens per scan, and only a cell that is free at the start of the
 cycle can take it.
 

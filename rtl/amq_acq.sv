@@ -251,12 +251,14 @@ module amq_acq
   logic                             scan_usable;
   eq_t                              scan_error;
   symbol_t                          scan_symbol;
-  logic                             guard_use;
-  logic                             guard_same;
-  logic signed [       GUARD_W-1:0] guard_sum;
-  logic        [       GUARD_W-1:0] guard_count;
-  logic        [       GUARD_W-1:0] guard_magnitude;
-  logic        [GUARD_SCALED_W-1:0] guard_scaled;
+  symbol_t                          scan_previous;
+  logic        [               1:0] guard_use;
+  logic        [               1:0] guard_same;
+  logic signed [       GUARD_W-1:0] guard_sum      [2];
+  logic        [       GUARD_W-1:0] guard_count    [2];
+  logic        [       GUARD_W-1:0] guard_magnitude[2];
+  logic        [GUARD_SCALED_W-1:0] guard_scaled   [2];
+  logic        [               1:0] guard_within;
   logic                             guard_ok;
   logic        [   ACQ_POWER_W-1:0] peak_power;
   logic        [         BIN_W-1:0] floor_count;
@@ -271,31 +273,40 @@ module amq_acq
 
   always_ff @(posedge clk) begin
     if (start_scan || state == ACQ_SCAN) begin
-      scan_input  <= decision_safe ? dec.error : dec.slicer_in;
+      scan_input <= decision_safe ? dec.error : dec.slicer_in;
       scan_usable <= dec.adapt_ok;
-      scan_error  <= dec.error;
+      scan_error <= dec.error;
       scan_symbol <= dec.symbol;
+      scan_previous <= scan_symbol;
     end
   end
 
-  // Level guard: count the signs of e a over the fed +-1 symbols. A level
-  // error gives them one sign, a tone splits them.
-  assign guard_use  = feed && scan_usable && (scan_symbol != SYM_ZERO);
-  assign guard_same = (scan_error > 0) == (scan_symbol == SYM_POS);
+  // Level guard: count the signs of e(n) a(n) and e(n) a(n-1) over the fed
+  // symbols. A level error or DFE taps left over from an amplitude step give
+  // them one sign, a tone splits them.
+  assign guard_use[0]  = feed && scan_usable && (scan_symbol != SYM_ZERO);
+  assign guard_use[1]  = feed && scan_usable && (scan_previous != SYM_ZERO);
+  assign guard_same[0] = (scan_error > 0) == (scan_symbol == SYM_POS);
+  assign guard_same[1] = (scan_error > 0) == (scan_previous == SYM_POS);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start_scan) begin
-      guard_sum   <= '0;
-      guard_count <= '0;
-    end else if (guard_use) begin
-      if (scan_error != 0) guard_sum <= guard_same ? guard_sum + 1'b1 : guard_sum - 1'b1;
-      guard_count <= guard_count + 1'b1;
+  for (genvar lag = 0; lag < 2; lag++) begin : g_guard
+    always_ff @(posedge clk) begin
+      if (!rst_n || start_scan) begin
+        guard_sum[lag]   <= '0;
+        guard_count[lag] <= '0;
+      end else if (guard_use[lag]) begin
+        if (scan_error != 0)
+          guard_sum[lag] <= guard_same[lag] ? guard_sum[lag] + 1'b1 : guard_sum[lag] - 1'b1;
+        guard_count[lag] <= guard_count[lag] + 1'b1;
+      end
     end
+
+    assign guard_magnitude[lag] = guard_sum[lag][GUARD_W-1] ? -guard_sum[lag] : guard_sum[lag];
+    assign guard_scaled[lag] = GUARD_SCALED_W'(guard_magnitude[lag]) << regbus.cfg.acq_level_guard;
+    assign guard_within[lag] = guard_scaled[lag] <= GUARD_SCALED_W'(guard_count[lag]);
   end
 
-  assign guard_magnitude = guard_sum[GUARD_W-1] ? -guard_sum : guard_sum;
-  assign guard_scaled = GUARD_SCALED_W'(guard_magnitude) << regbus.cfg.acq_level_guard;
-  assign guard_ok = guard_scaled <= GUARD_SCALED_W'(guard_count);
+  assign guard_ok = &guard_within;
 
   // Windowed error
   amq_acq_window #(
