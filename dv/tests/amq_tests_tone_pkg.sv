@@ -189,6 +189,9 @@ package amq_tests_tone_pkg;
     real white[ACQ_BINS];
     real guard_sum;
     real guard_level;
+    real lag_sum;
+    real lag_level;
+    int previous_decision;
     int floor_count;
     int position;
     int dwell;
@@ -257,6 +260,8 @@ package amq_tests_tone_pkg;
       running = 1;
       guard_sum = 0.0;
       guard_level = 0.0;
+      lag_sum = 0.0;
+      lag_level = 0.0;
       position = 0;
       dwell = 0;
       foreach (bin_re[k]) begin
@@ -277,6 +282,13 @@ package amq_tests_tone_pkg;
     function void step(longint cycle);
       real x;
       real level;
+      int decision = 0;
+      int lag_decision = previous_decision;
+
+      // Decision of this broadcast, and of the one before for the lag-1 guard
+      if (probe_level > 0)
+        decision = int'((real'(probe_slicer_in) - real'(probe_error)) / real'(probe_level));
+      previous_decision = decision;
 
       // A scan starts when the scan goes busy and is dropped when it goes idle
       if (probe_scan_busy && !last_busy) restart();
@@ -288,10 +300,13 @@ package amq_tests_tone_pkg;
       // Sample of the scan: the error, or the slicer input for a large error
       level = real'(probe_level);
       if (!probe_erase && probe_usable) begin
-        int decision = int'((real'(probe_slicer_in) - real'(probe_error)) / level);
         if (decision != 0) begin
           if (probe_error != 0) guard_sum += (decision * probe_error > 0) ? 1.0 : -1.0;
           guard_level += 1.0;
+        end
+        if (lag_decision != 0) begin
+          if (probe_error != 0) lag_sum += (lag_decision * probe_error > 0) ? 1.0 : -1.0;
+          lag_level += 1.0;
         end
       end
       if (probe_erase || !probe_usable) x = 0.0;
@@ -331,6 +346,7 @@ package amq_tests_tone_pkg;
       real margin = 10.0 ** (CLOSE_DB / 10.0);
       real floor_limit;
       real guard_error;
+      real lag_error;
       scan_powers();
       foreach (white[k]) white[k] = power[k] * whiten[k];
       best_bin  = peak_of(power);
@@ -345,11 +361,13 @@ package amq_tests_tone_pkg;
       best_power = power[best_bin];
       floor_limit = floor_sum * floor_ratio / real'(floor_count);
       guard_error = magnitude(guard_sum) * real'(1 << guard_shift);
+      lag_error = magnitude(lag_sum) * real'(1 << guard_shift);
       expected = best_power > threshold && white[best_bin] > floor_limit &&
-          guard_error <= guard_level;
+          guard_error <= guard_level && lag_error <= lag_level;
       unsure = magnitude(to_db(best_power) - to_db(threshold)) < CLOSE_DB ||
           magnitude(to_db(white[best_bin]) - to_db(floor_limit)) < CLOSE_DB ||
-          magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB;
+          magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB ||
+          magnitude(to_db(lag_error) - to_db(lag_level)) < CLOSE_DB;
       foreach (candidates[k]) candidates[k] = (k > 0 && power[k] * margin >= best_power);
       decided_cycle = cycle;
       pending = 1;
