@@ -10,6 +10,7 @@ module amq_acq_checker
     input freq_t             handover_freq,
     input logic  [CELLS-1:0] cell_free,
     input logic  [CELLS-1:0] cell_pullin,
+    input logic              run_active,
     input logic              acq_en,
     input logic              busy,
     input logic              feed,
@@ -35,6 +36,9 @@ module amq_acq_checker
   a_paused_on_pullin :
   assert property (@(posedge clk) disable iff (!rst_n) (|cell_pullin) |-> !feed);
 
+  a_paused_on_run :
+  assert property (@(posedge clk) disable iff (!rst_n) run_active |-> !feed);
+
   a_feed_in_scan :
   assert property (@(posedge clk) disable iff (!rst_n) feed |-> busy);
 
@@ -52,6 +56,7 @@ bind amq_acq amq_acq_checker u_acq_checker (
     .handover_freq  (cells.handover_freq),
     .cell_free      (cells.cell_free),
     .cell_pullin    (ctrl.cell_pullin),
+    .run_active     (ctrl.run_active),
     .acq_en         (regbus.cfg.acq_en),
     .busy           (regbus.acq_busy),
     .feed           (feed),
