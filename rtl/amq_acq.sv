@@ -245,7 +245,7 @@ module amq_acq
     end
   end
 
-  localparam int GUARD_W = $clog2(ACQ_DWELL * ACQ_BINS / ACQ_LANES) + REPEAT_W + 1;
+  localparam int GUARD_W = $clog2(ACQ_DWELL * ACQ_BINS / ACQ_LANES) + REPEAT_W + 2;
   localparam int GUARD_SCALED_W = GUARD_W + 7;
 
   logic                             scan_usable;
