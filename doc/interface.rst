@@ -556,6 +556,10 @@ hold:
 * p(k*) exceeds ``ACQ_DET_THR``;
 * 4 · n · q(k*) exceeds F · ``ACQ_CFG.FLOOR_RATIO``, so the whitened peak
   stands above the mean of the floor bins by the ratio in quarters;
+* q(k*) exceeds 4 times the smaller of q(k* - 2) and q(k* + 2), counting only
+  those of the two that lie in bins 1 to 63, so the peak is a line and not a
+  broadband rise (a tone leaves the bins two away at least 14 dB under its
+  peak, and a second tone two bins away does not hide the first);
 * the error does not follow the decisions: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
   at most N, where N is the number of fed symbols with a(n) = ±1 that are
   neither erased nor guarded, and S is the number of those with

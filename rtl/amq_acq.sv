@@ -263,6 +263,7 @@ module amq_acq
   logic        [   ACQ_POWER_W-1:0] peak_power;
   logic        [         BIN_W-1:0] floor_count;
   logic                             white_clip;
+  logic                             peak_line;
 
   // Scan the slicer error. Where |e| reaches a quarter level the decision may
   // be wrong and e folds a strong tone into harmonics, so the slicer input
@@ -406,14 +407,16 @@ module amq_acq
       .peak_bin     (peak_bin),
       .floor_sum    (floor_sum),
       .floor_count  (floor_count),
+      .line         (peak_line),
       .clip         (white_clip)
   );
 
   // Raw peak above the threshold, whitened peak above the floor mean times
-  // FLOOR_RATIO / 4, and no level error
+  // FLOOR_RATIO / 4 and shaped like a line, and no level error
   assign peak_scaled = RATIO_W'(peak) * RATIO_W'({floor_count, 2'b00});
   assign floor_scaled = RATIO_W'(floor_sum) * RATIO_W'(regbus.cfg.acq_floor_ratio);
-  assign found = (peak_power > regbus.cfg.acq_det_thr) && (peak_scaled > floor_scaled) && guard_ok;
+  assign found = (peak_power > regbus.cfg.acq_det_thr) && (peak_scaled > floor_scaled) &&
+      peak_line && guard_ok;
 
   // Hand the peak to the lowest-numbered free cell
   always_ff @(posedge clk) begin

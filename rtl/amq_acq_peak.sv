@@ -24,6 +24,7 @@ module amq_acq_peak
     output logic [ $clog2(ACQ_BINS)-1:0] peak_bin,
     output logic [      FLOOR_SUM_W-1:0] floor_sum,
     output logic [ $clog2(ACQ_BINS)-1:0] floor_count,
+    output logic                         line,
     output logic                         clip
 );
 
@@ -34,7 +35,7 @@ module amq_acq_peak
   localparam int PRODUCT_W = ACQ_POWER_W + WHITEN_W;
   localparam logic [BIN_W-1:0] LAST_BIN = BIN_W'(ACQ_BINS - 1);
 
-  logic [    TOTAL_W-1:0] total          [ACQ_LANES];
+  logic [    TOTAL_W-1:0] total           [ACQ_LANES];
   logic [    TOTAL_W-1:0] total_next;
   logic [ACQ_POWER_W-1:0] mean;
   logic [      BIN_W-1:0] bin;
@@ -57,9 +58,15 @@ module amq_acq_peak
 
   logic [FLOOR_SUM_W-1:0] total_sum;
   logic [ACQ_POWER_W-1:0] previous;
+  logic [ACQ_POWER_W-1:0] before_previous;
   logic [ACQ_POWER_W-1:0] left;
   logic [ACQ_POWER_W-1:0] right;
-  logic                   right_pending;
+  logic [ACQ_POWER_W-1:0] far_left;
+  logic [ACQ_POWER_W-1:0] far_right;
+  logic                   far_left_valid;
+  logic                   far_right_valid;
+  logic [            1:0] right_pending;
+  logic [ACQ_POWER_W-1:0] far_nearest;
   logic                   summed;
   logic [FLOOR_SUM_W-1:0] neighbours;
 
@@ -114,29 +121,43 @@ module amq_acq_peak
   // previous bin and the right one is the next bin that does not take over.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      total_sum     <= '0;
-      previous      <= '0;
-      peak          <= '0;
-      peak_power    <= '0;
-      peak_bin      <= '0;
-      left          <= '0;
-      right         <= '0;
-      right_pending <= 1'b0;
+      total_sum       <= '0;
+      previous        <= '0;
+      before_previous <= '0;
+      peak            <= '0;
+      peak_power      <= '0;
+      peak_bin        <= '0;
+      left            <= '0;
+      right           <= '0;
+      far_left        <= '0;
+      far_right       <= '0;
+      far_left_valid  <= 1'b0;
+      far_right_valid <= 1'b0;
+      right_pending   <= '0;
     end else if (white_valid && white_masked) begin
-      previous <= '0;
+      previous        <= '0;
+      before_previous <= '0;
     end else if (white_valid) begin
-      total_sum <= total_sum + FLOOR_SUM_W'(white);
-      previous  <= white;
+      total_sum       <= total_sum + FLOOR_SUM_W'(white);
+      previous        <= white;
+      before_previous <= previous;
       if (white_power > peak_power) begin
-        peak          <= white;
-        peak_power    <= white_power;
-        peak_bin      <= white_bin;
-        left          <= previous;
-        right         <= '0;
-        right_pending <= white_bin != LAST_BIN;
-      end else if (right_pending) begin
+        peak            <= white;
+        peak_power      <= white_power;
+        peak_bin        <= white_bin;
+        left            <= previous;
+        right           <= '0;
+        far_left        <= before_previous;
+        far_left_valid  <= white_bin > BIN_W'(2);
+        far_right       <= '0;
+        far_right_valid <= white_bin < LAST_BIN - BIN_W'(1);
+        right_pending   <= (white_bin != LAST_BIN) ? 2'd2 : 2'd0;
+      end else if (right_pending == 2'd2) begin
         right         <= white;
-        right_pending <= 1'b0;
+        right_pending <= 2'd1;
+      end else if (right_pending == 2'd1) begin
+        far_right     <= white;
+        right_pending <= 2'd0;
       end
     end
   end
@@ -149,8 +170,19 @@ module amq_acq_peak
 
   assign neighbours = FLOOR_SUM_W'(peak) + FLOOR_SUM_W'(left) + FLOOR_SUM_W'(right);
 
+  // A tone leaves the bins two away from its peak far below it, while a
+  // broadband rise does not. The lower of the two counts, so a second tone two
+  // bins away does not hide the first.
+  always_comb begin
+    if (far_left_valid && far_right_valid)
+      far_nearest = (far_left < far_right) ? far_left : far_right;
+    else if (far_left_valid) far_nearest = far_left;
+    else far_nearest = far_right;
+  end
+
   always_ff @(posedge clk) begin
     if (summed) begin
+      line <= (ACQ_POWER_W + 2)'(peak) > (ACQ_POWER_W + 2)'(far_nearest) << 2;
       floor_sum <= total_sum - neighbours;
       floor_count <= BIN_W'(ACQ_BINS - 4) + BIN_W'(peak_bin == BIN_W'(1)) +
           BIN_W'(peak_bin == LAST_BIN);
