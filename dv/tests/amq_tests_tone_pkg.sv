@@ -347,6 +347,7 @@ package amq_tests_tone_pkg;
       real floor_limit;
       real guard_error;
       real lag_error;
+      real far = -1.0;
       scan_powers();
       foreach (white[k]) white[k] = power[k] * whiten[k];
       best_bin  = peak_of(power);
@@ -362,12 +363,17 @@ package amq_tests_tone_pkg;
       floor_limit = floor_sum * floor_ratio / real'(floor_count);
       guard_error = magnitude(guard_sum) * real'(1 << guard_shift);
       lag_error = magnitude(lag_sum) * real'(1 << guard_shift);
+      // Lower of the whitened bins two away from the peak, of those that exist
+      if (best_bin - 2 >= 1) far = white[best_bin-2];
+      if (best_bin + 2 < ACQ_BINS && (far < 0.0 || white[best_bin+2] < far))
+        far = white[best_bin+2];
       expected = best_power > threshold && white[best_bin] > floor_limit &&
-          guard_error <= guard_level && lag_error <= lag_level;
+          white[best_bin] > 4.0 * far && guard_error <= guard_level && lag_error <= lag_level;
       unsure = magnitude(to_db(best_power) - to_db(threshold)) < CLOSE_DB ||
           magnitude(to_db(white[best_bin]) - to_db(floor_limit)) < CLOSE_DB ||
           magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB ||
-          magnitude(to_db(lag_error) - to_db(lag_level)) < CLOSE_DB;
+          magnitude(to_db(lag_error) - to_db(lag_level)) < CLOSE_DB ||
+          magnitude(to_db(white[best_bin]) - to_db(4.0 * far)) < CLOSE_DB;
       foreach (candidates[k]) candidates[k] = (k > 0 && power[k] * margin >= best_power);
       decided_cycle = cycle;
       pending = 1;
