@@ -116,5 +116,5 @@ is in the known-issues list of the README.
    * - R17
      - high
      - The floor is a mean over bins that includes the tones, so two -6 dB tones stand at most 11.8 dB above it, while the error of a 1.5 dB far-end amplitude step has the MLT-3 spectrum and exceeds that in one bin in about 44 % of scans. No floor ratio admits the tones and rejects the step.
-     - The peak is taken on the raw powers and compared whitened, by a constant table of the inverse MLT-3 spectrum capped at unity gain, with the mean of the other bins less the peak's two neighbours. A scan in which e(n) · a(n) or e(n) · a(n - 1) has one sign on most symbols is void, because its error follows the decisions.
+     - The peak is taken on the raw powers and compared whitened, by a constant table of the inverse MLT-3 spectrum capped at unity gain, with the mean of the other bins less the peak's two neighbours, and it must stand 6 dB over the lower of the bins two away. A scan in which e(n) · a(n) or e(n) · a(n - 1) has one sign on most symbols is void, because its error follows the decisions.
      - ``top/loops_amplitude_step``, ``top/tone_target_10m``, ``top/tone_target_100m``
