@@ -72,8 +72,8 @@ The test command of the continuous integration is `make ci`. It needs Python
   amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
-  second-order PLL) and a 64-bin windowed Goertzel scan that hands tones to
-  free cells.
+  second-order PLL) and a 64-bin windowed Goertzel scan, whitened against the
+  MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity check, tracking decimation and
   a prune pass with a guarded check window.
@@ -92,7 +92,7 @@ are those of the customer's requirements.
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.61 dB against a bound of -23.98 dB (0.37 dB), transformer off | `make test`: `top/accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz | `make test`: `top/ser_100m` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | 15,074 to 37,143 symbols on 22 of 23 runs (cables 1 m to 100 m and two loss variants, ±200 ppm, amplitude ±5 %); 100 m at -200 ppm and -5 % does not lock | `make test`: `top/startup_*` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m); one 100 m seed of three reaches 22.5 and 21.5 dB | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 37.3 to 41.8 dB on 10 m (6 seeds), 27.6 to 39.1 dB on 100 m (7 seeds) | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
 | At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 13 to 18 taps live (target missed); updates per symbol: strobe 0.0625, FFE 0.0625, DFE 0.030, level 0.031, BLW 0.0625 (each loop updates on its strobe only) | `make test`: `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` |
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
 | 90 % line and branch coverage | 97.9 % of lines, 95.7 % of branches, 32 of 32 cover points | `make coverage` |
@@ -108,14 +108,10 @@ not fail `make ci`, and below.
 | --- | --- |
 | `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 18 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
 | `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. On 100 m, BLIND acquisition is marginal on other seeds too (4,900 to 43,000 symbols): during phase slips the frequency register drifts to the wrong sign. A stronger proportional step in the acquisition gear helps but fixes no seed set completely, so the reset gains are unchanged. |
-| `top/tone_target_100m_s2` | Interference target missed on one 100 m seed (22.5 and 21.5 dB): a prune pass during the cancellation costs about 12 dB for 8,000 symbols. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
 | `top/tone_removed` | A tone removed while its cell is in pull-in: the cell reports lock later at a weight power just above the detection threshold with no tone present. |
-| `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
 | `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
-| `top/tone_am_bursts_s2` | Amplitude-modulated tones with bursts (second seed): one tone gets no cell and the other reaches 18.2 dB. |
 | `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early` | A dead cable with two tones reaches TRACK: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
-| `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
 | Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
