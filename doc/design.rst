@@ -132,8 +132,8 @@ Tone cancellation
     slicer error with eight Goertzel lanes and hands them to free cells. It
     whitens each bin by a constant table of the inverse MLT-3 spectrum and
     compares the peak with the mean of the other bins, leaving out the peak's
-    neighbours, so that error from a misadjusted level or equalizer is not taken
-    for a tone. A scan in which the error follows the decisions (a far-end
+    neighbours, and with the bins two away, so that error from a misadjusted
+    level or equalizer is not taken for a tone. A scan in which the error follows the decisions (a far-end
     amplitude step) or the front end flags a long run hands over nothing.
 
 Sequencer
