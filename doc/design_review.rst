@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults that they could
 show. A second reading of the plan against the requirements added the cases
-S1 to S5. Every fault below was fixed in the design, and the last column names
-the test or run that covers it. A case whose covering test does not pass yet
+S1 to S5, and a second review round after the first measurements added the
+rows from R15 on. Every fault below was fixed in the design, and the last
+column names the test or run that covers it. A case whose covering test does not pass yet
 is in the known-issues list of the README.
 
 .. list-table::
@@ -159,3 +160,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - A tone removed while its cell is in pull-in: the weight, adapting from v(n) at the pull-in step, reaches the detection threshold on noise alone, the cell enters tracking and reports lock with no tone present.
      - Lock rests on tracking-gear evidence only. The retention flag needs 4,096 consecutive tracking updates at or above the threshold, over which any carried-over weight decays by e^-16, and the threshold stands 12 dB over the tracking weight's noise floor. A pull-in waits with a zero weight while a long run is flagged, and a cell whose word falls below a quarter bin, the band of the baseline-wander loop, is freed.
      - ``top/tone_removed``, ``top/tone_lock_invariant``, ``rfi_cell/pullin_noise``, ``rfi_cell/weak``, the tone cell proof of ``make formal``
+   * - R17
+     - high
+     - The floor is a mean over bins that includes the tones, so two -6 dB tones stand at most 11.8 dB above it, while the error of a 1.5 dB far-end amplitude step has the MLT-3 spectrum and exceeds that in one bin in about 44 % of scans. No floor ratio admits the tones and rejects the step.
+     - The peak is taken on the raw powers and compared whitened, by a constant table of the inverse MLT-3 spectrum capped at unity gain, with the mean of the other bins less the peak's two neighbours, and it must stand 6 dB over the lower of the bins two away. A scan in which e(n) · a(n) or e(n) · a(n - 1) has one sign on most symbols is void, because its error follows the decisions.
+     - ``top/loops_amplitude_step``, ``top/tone_target_10m``, ``top/tone_target_100m``

@@ -750,23 +750,78 @@ Tone acquisition
 ----------------
 
 The scan works on the slicer error, taking e(n) when \|e(n)\| < A/4 and the
-slicer input y(n) otherwise. Erased symbols enter as zero. A periodic Hann
-window (peak 1) precedes eight Goertzel lanes, each of which runs one bin k
-at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover the 64
-bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE`` dwells and
-the powers are summed. The power of a bin is the mean over those dwells of
-\|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of amplitude a
-at a bin centre gives 1024 · a².
+slicer input y(n) otherwise. Erased and guarded symbols enter as zero. A
+periodic Hann window (peak 1) precedes eight Goertzel lanes, each of which runs
+one bin k at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover
+the 64 bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE``
+dwells and the powers are summed. The power p(k) of a bin is the mean over those
+dwells of \|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of
+amplitude a at a bin centre gives 1024 · a².
 
-Bin 0 is always masked. At the end of a scan, the largest bin is handed to the
-lowest-numbered free cell as the word k · 2^17 if its power exceeds
-``ACQ_DET_THR`` and if peak · 63 exceeds the sum of the 63 unmasked bins times
-2^``ACQ_CFG.FLOOR_RATIO``. At most one handover happens per scan, and only a
-cell that is free at the start of the cycle can take it. The scan pauses while
-any cell is in pull-in, rests ``ACQ_REST`` symbols between scans, and idles
-with its enables off while both cells are busy, while ``CTRL.ACQ_EN`` is 0, and
-outside BLIND, TRAIN and TRACK. A cell in pull-in counts here only while its
-pull-in freezes the equalizer (see Tone cells).
+Error from a misadjusted level or equalizer has the spectrum of the MLT-3
+symbols, which peaks near bin 16 at about 3 times its mean. Each power is
+therefore whitened by a constant table before it is compared with the floor:
+q(k) = floor(p(k) · W(k) / 4096), saturated to U16.8, with
+
+    W(k) = min(4096, round(4096 · Pmean / P(k))),   k = 1 to 63,
+
+where P(k) is the expected windowed bin power of scrambled MLT-3 symbols,
+P(k) = sum over d from -127 to 127 of 2^(-\|d\|/2) · cos(πd/4) · c(d) ·
+cos(2πkd/128), c(d) is the autocorrelation of the Hann window at lag d, and
+Pmean is the mean of P(k) over bins 1 to 63. W ranges from 1346 (bin 16) to
+4096 (bins 27 to 63). MLT-3 error is flattened to at most its mean, while a
+tone keeps its line. The table never raises a bin, because the weak upper bins
+hold harmonics of the folded tones and the noise that the FFE lifts on long
+cables.
+
+Bin 0 is always masked. The peak is the bin k* from 1 to 63 with the largest
+p(k), the lowest such bin on a tie. It is taken before whitening, so that a
+harmonic of a folded tone in an upper bin never outranks the tone itself. The
+floor F is the sum of q(k) over bins 1 to 63 other than k* and its neighbours
+k* - 1 and k* + 1, and n is the number of bins in that sum (60, or 61 when k*
+is 1 or 63). At the end of a scan, k* is
+handed to the lowest-numbered free cell as the word k* · 2^17 if all of these
+hold:
+
+* p(k*) exceeds ``ACQ_DET_THR``;
+* 4 · n · q(k*) exceeds F · ``ACQ_CFG.FLOOR_RATIO``, so the whitened peak
+  stands above the mean of the floor bins by the ratio in quarters;
+* q(k*) exceeds 4 times the smaller of q(k* - 2) and q(k* + 2), counting only
+  those of the two that lie in bins 1 to 63, so the peak is a line and not a
+  broadband rise (a tone leaves the bins two away at least 14 dB under its
+  peak, and a second tone two bins away does not hide the first);
+* the error does not follow the decisions: \|S\| · 2^``ACQ_CFG.LEVEL_GUARD`` is
+  at most N, where N is the number of fed symbols with a(n) = ±1 that are
+  neither erased nor guarded, and S is the number of those with
+  e(n) · a(n) > 0 minus the number with e(n) · a(n) < 0;
+* the same holds with the previous decision a(n - 1) in place of a(n), where
+  a(n - 1) is the decision of the symbol broadcast just before n, erased or not.
+
+A far-end amplitude step or a level that has not settled gives e(n) · a(n) one
+sign on nearly every such symbol, and DFE taps fitted to the old amplitude do
+the same to e(n) · a(n - 1), while a tone splits the signs. At most one
+handover happens per scan, and only a cell that is free at the start of the
+cycle can take it.
+
+The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
+is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
+when either begins, so the DC of a long run is never taken for a tone in bin 1.
+The scan idles with its enables off while both cells are busy, while
+``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. A cell in pull-in
+counts here only while its pull-in freezes the equalizer (see Tone cells).
+
+The reset values follow from these statistics. Before cancellation, the
+symbols that enter as y(n) add the data to the scan, whose whitened spectrum is
+flat. A -6 dB tone near bin 16 then stands only about 3 times above the floor
+mean, so ``FLOOR_RATIO`` is 12 (3.0). Flat error reaches that ratio in most
+scans (the largest of 60 whitened powers, each the mean of two exponential
+variables, exceeds r times their mean with a chance of about
+60 · e^(-2r) · (1 + 2r)), so flat error is kept out by the absolute threshold
+and by the level guard. A level error of 1.5 dB or more gives \|S\| / N above
+0.97 at the line noise of 100 m, while one or two tones of up to 0.8 A at the
+slicer give at most 0.3, so ``LEVEL_GUARD`` is 1 (one half). Once the level
+loop has taken the error below the line noise, the error power is far below
+``ACQ_DET_THR``.
 
 Reset
 -----
@@ -918,7 +973,7 @@ Offset  Name                   Access  Contents
 0x2D0   RFI_DUP_DIST           RW      [15:0] duplicate distance, frequency LSB
 0x2D4   RFI_DUP_DWELL          RW      [19:0] duplicate dwell in symbols
 0x2D8   RFI_PHASE_THR          RW      [11:0] phase error limit for lock
-0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
+0x2E0   ACQ_CFG                RW      scan averaging, floor ratio and level guard
 0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
 0x320   ORDER_LIMIT            RW      [11:0] MLT-3 order violations per window
@@ -1036,7 +1091,8 @@ RFI_DUP_DIST          15:0    DISTANCE         293      beat followed to 25 dB a
 RFI_DUP_DWELL         19:0    DWELL            16384
 RFI_PHASE_THR         11:0    THRESHOLD        256
 ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAGE
-ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
+ACQ_CFG               9:4     FLOOR_RATIO      12       whitened peak over floor mean, in 1/4
+ACQ_CFG               14:12   LEVEL_GUARD      1        void a scan at \|S\|/N above 2^-LEVEL_GUARD
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
 ORDER_LIMIT           11:0    LIMIT            64       most order violations in a good

@@ -74,8 +74,8 @@ also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
   amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
-  second-order PLL) and a 64-bin windowed Goertzel scan that hands tones to
-  free cells.
+  second-order PLL) and a 64-bin windowed Goertzel scan, whitened against the
+  MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity and MLT-3 order check,
   tracking decimation and a stepwise prune policy with thresholds relative to
@@ -94,7 +94,7 @@ are those of the customer's requirements.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation and pruning | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.61 dB against a bound of -23.98 dB (0.37 dB), transformer off | `make test`: `top/accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz | `make test`: `top/ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 38.4 and 39.8 dB (10 m), 39.2 and 36.5 dB (100 m), 30.0 and 31.1 dB on the third 100 m seed | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 37.3 to 41.8 dB on 10 m (6 seeds), 27.6 to 39.1 dB on 100 m (7 seeds) | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
 | At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 2 taps live (cursor and DFE tap 1) on 9 runs (standard and quiet noise, -200, 0 and +200 ppm), 0 decision errors in 1,000,000 symbols after the policy; FFE, DFE and level enables in the same cycle, 0.031 per symbol; BLW 0.066 to 0.073 per symbol with its write two cycles earlier and its fast gear during runs, so any enable 0.113 to 0.119 (target missed until the BLW write moves); tone weight enables 0 | `top/power_10m` and `top/power_10m_quiet` with `+SEED`, `+PPM` and 1,000,000 measured symbols |
 | 100 m with pruning and decimation at reset | 23 taps live (FFE taps 0, 1 and 15 pruned), -23.76 dB against a bound of -23.98 dB; 0 errors in 2,000,000 symbols at +200 ppm | `top/accuracy_100m`, `top/ser_100m` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every run locks. Worst lock per cable: 100 m 47,483 symbols (24 runs: ±200 ppm, amplitude 95 % and 105 %, six seeds each), 90 m loss variant 34,335, 50 m 28,752, 30 m loss variant 18,028, 10 m 17,082, 1 m 17,398 (six runs each, ±200 ppm, three seeds). Worst case of the startup schedule: 210,802 symbols | `make test`: `top/startup_*`, seeds swept with `+SEED`, `+PPM` and `+AMPLITUDE` |
