@@ -180,9 +180,18 @@ the loss dwell in TRAIN or TRACK are signal loss. This catches a dead cable
 whose tones the cells cancel (all decisions 0). The loss dwell outlasts the
 acquisition of a radio keyed next to a live link and the MSE alarm dwell, so a
 noisy live link retrains instead of dropping, and a dead cable with
-uncancelled tones leaves TRACK by the same retrain. The window check then keeps
-tones alone out of TRAIN. A stream of outer decisions only is bad too, because
-the loops can turn tones alone into one held level. The conditions of each
+uncancelled tones can leave TRACK by the same retrain. The window check then
+keeps tones alone out of TRAIN. A stream of outer decisions only is bad too,
+because the loops can turn tones alone into one held level.
+
+Signal detect stays high on tones, so the sequencer also needs a way out of
+BLIND. A round of four classes that ends without a handover while the last
+window is bad is signal loss. A noisy live link hands over within its round,
+and a live link whose MSE misses the threshold still gives good windows and
+goes back to AGC. After a loss that signal detect did not see, IDLE waits for
+the loss hold-off before it starts again, so tones alone do not restart the
+AGC at once. A drop of signal detect ends the wait, because that is a cable
+being changed. The conditions of each
 transition are given in the interface
 specification, section Operating states.
 

@@ -134,6 +134,11 @@ below cover those changes.
      - Far end unplugged with two tones keyed: the cells cancel them, every decision is 0, the MSE looks good and an all-zero stream breaks no MLT-3 rule, so the link reaches and holds TRACK. A loss dwell shorter than tone acquisition would also drop a live link while a radio is acquired.
      - TRAIN and TRACK are entered only after a window with a normal share of outer decisions and few MLT-3 order violations. Bad windows that add up to ``LOSS_DWELL`` (reset 81,920 symbols, longer than tone acquisition and the alarm dwell) in TRAIN, TRACK or MANUAL are signal loss.
      - ``top/loops_dead_cable_tones``, ``top/loops_dead_cable_tones_early``, ``top/loops_dead_cable_tones_uncancelled``, ``top/loops_tones_live_100m``
+   * - L1
+     - high
+     - Dead cable with uncancelled tones: the equalizer adapts until the sliced tones keep the MLT-3 order, the windows turn good and the MSE alarm retrains first. BLIND never hands over, but signal detect stays high on the tones, so the sequencer cycles through BLIND and AGC with no signal loss. Heavy noise on a live link breaks the order as often, so the violation count alone cannot tell the two apart.
+     - A round of four classes in BLIND that ends without a handover while the last activity window is bad is signal loss, at most ``ALARM_DWELL`` + 4 · ``BLIND_TIMEOUT`` + 1 symbols (262,145 with the reset values) after the MSE rises in TRACK. IDLE then waits for ``LOSS_HOLDOFF`` symbols of signal detect (reset 65,536) before AGC, and a drop of signal detect ends the wait. A noisy live link hands over within its round and still only retrains.
+     - ``top/loops_dead_cable_tones_uncancelled``, ``top/loops_dead_cable_tones_early``, ``top/retrain_noise_10m``, ``top/loops_swap_100m_10m``, ``top/loops_tones_live_100m``, sequencer proof
    * - B1
      - high
      - 100 m at -200 ppm and 95 % amplitude: in BLIND many decisions are wrong, the phase slips and the frequency register follows the slips, sometimes to the wrong sign, so every class times out and the link does not lock within 250,000 symbols.

@@ -175,7 +175,9 @@ From, to             Condition
 ===================  ================================================================
 any, IDLE            ``CTRL.ENABLE`` is 0, a software restart, or signal loss. The
                      adaptive state is re-initialized, the configuration is kept.
-IDLE, AGC            Signal detect and ``CTRL.ENABLE``.
+IDLE, AGC            Signal detect and ``CTRL.ENABLE``. After a signal loss by the
+                     activity check or a failed round, signal detect must also have
+                     held for ``LOSS_HOLDOFF`` symbols.
 AGC, BLIND           The AGC has settled and ``CTRL.MANUAL`` is 0. The preset of the
                      cable class is loaded and the timing hold starts.
 AGC, MANUAL          The AGC has settled and ``CTRL.MANUAL`` is 1.
@@ -183,7 +185,10 @@ BLIND, TRAIN         MSE below ``MSE_HANDOVER`` for ``HANDOVER_DWELL`` symbols, 
                      last complete activity window good.
 BLIND, BLIND         ``BLIND_TIMEOUT`` symbols without handover: the next class
                      (modulo 4) is loaded and the timing hold starts.
-BLIND, AGC           All four classes have timed out.
+BLIND, AGC           All four classes of the round have timed out, and the last
+                     complete activity window is good.
+BLIND, IDLE          All four classes of the round have timed out, and the last
+                     complete activity window is bad. This is signal loss.
 TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols, and the last
                      complete activity window good. The timing hold starts.
 TRACK, BLIND         Retrain: MSE above ``MSE_ALARM`` for ``ALARM_DWELL`` symbols.
@@ -244,13 +249,39 @@ acquisition of two tones (40,000 symbols), because a radio keyed next to a
 live link makes about a quarter of the decisions wrong until its cell locks.
 It is also longer than ``ALARM_DWELL`` plus the rise of the MSE estimate,
 because heavy noise on a live link breaks the order as often as uncancelled
-tones do, and such a link must retrain rather than drop. A dead cable with
-uncancelled tones therefore leaves TRACK by the retrain, within
-``ALARM_DWELL`` of the MSE rise, and BLIND cannot hand over, because the tones
-give too few or too many outer decisions, too many violations, or no MSE below
-``MSE_HANDOVER``. Note that the equalizer can adapt to uncancelled tones until
+tones do, and such a link must retrain rather than drop. Note that the equalizer can adapt to uncancelled tones until
 their sliced waveform keeps the MLT-3 order (a slow sinusoid passes through 0
-between its outer levels), so the order check alone does not catch them.
+between its outer levels), so the order check alone does not always catch them
+in TRACK. Such a dead cable leaves TRACK by the retrain instead, within
+``ALARM_DWELL`` symbols of the MSE estimate rising above ``MSE_ALARM``.
+
+A round is the run of up to four classes in BLIND that starts on entry from AGC
+or at a retrain. Tones alone never hand over, because the cells cancel them
+(decisions of 0 only), or the preset's decisions break the order, or the MSE
+stays above ``MSE_HANDOVER``. When the fourth class times out and the last
+complete activity window is bad, the round has failed on a line without MLT-3
+signal, and that is signal loss. A live line whose MSE misses the handover
+threshold still gives good windows, so its round returns to AGC as before.
+Every round ends within 4 · ``BLIND_TIMEOUT`` symbols, so a dead cable with
+uncancelled tones gives signal loss at most
+``ALARM_DWELL`` + 4 · ``BLIND_TIMEOUT`` + 1 symbols after the MSE estimate
+rises above ``MSE_ALARM`` in TRACK, which is 262,145 symbols with the reset
+values. From IDLE, tones alone give signal loss at the end of the first round,
+at most 4 · ``BLIND_TIMEOUT`` symbols after AGC has settled (196,608 symbols).
+A live line reaches TRAIN within its first round (see Startup schedule), so
+the rule never drops a line that meets the startup target.
+
+Signal detect stays high on the tones, so IDLE would start the next round at
+once. After a signal loss by the activity check or a failed round, IDLE
+therefore enters AGC only once signal detect has held for ``LOSS_HOLDOFF``
+consecutive symbols (reset value 65,536, a value of 0 acts as 1). A drop of
+signal detect, a software restart or ``CTRL.ENABLE`` at 0 ends the wait, so
+a new cable plugged in starts at once. With tones alone, the sequencer
+therefore repeats IDLE, AGC and one round, and raises ``SIGNAL_LOST`` at the
+end of each round, at most every 65,536 + 6,002 + 196,608 = 268,146 symbols
+with the reset values. When the far end comes back while the tones stay,
+``lock`` follows within ``LOSS_HOLDOFF`` plus the startup schedule, at most
+65,536 + 210,802 = 276,338 symbols with the reset values.
 
 The update strobe marks the symbols on which coefficients may update. It comes
 on every symbol outside TRACK, during the first ``SETTLE_DWELL`` symbols of
@@ -284,7 +315,8 @@ the fourth class hands over at the end of its timeout, which gives
 6,002 + 4 · 49,152 + 8,192 = 210,802 symbols from signal detect to ``lock``
 with the reset values, against the budget of 250,000 symbols. The remaining
 39,198 symbols cover TRAIN beyond its dwell. After the fourth class the
-sequencer returns to AGC and starts a new round.
+sequencer returns to AGC for a new round, or to IDLE when the last activity
+window is bad.
 
 Front end
 ---------
@@ -822,6 +854,7 @@ Offset  Name                   Access  Contents
 0x320   ORDER_LIMIT            RW      [11:0] MLT-3 order violations per window
 0x324   LOSS_DWELL             RW      [19:0] signal loss dwell in symbols
 0x328   ACTIVITY_MAX           RW      [11:0] most outer decisions per window
+0x330   LOSS_HOLDOFF           RW      [19:0] IDLE wait after signal loss, in symbols
 ======  =====================  ======  ================================================
 
 Fields
@@ -941,6 +974,9 @@ LOSS_DWELL            19:0    DWELL            81920    bad windows before signa
                                                         symbols
 ACTIVITY_MAX          11:0    MAXIMUM          1792     most +1 and -1 decisions in a good
                                                         window
+LOSS_HOLDOFF          19:0    HOLDOFF          65536    symbols of signal detect that IDLE
+                                                        waits after a signal loss by the
+                                                        activity check or a failed round
 ====================  ======  ===============  =======  ====================================
 
 Interrupts

@@ -192,6 +192,7 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ORDER_LIMIT = 12'h320;
   localparam logic [APB_ADDR_W-1:0] REG_LOSS_DWELL = 12'h324;
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVITY_MAX = 12'h328;
+  localparam logic [APB_ADDR_W-1:0] REG_LOSS_HOLDOFF = 12'h330;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -283,6 +284,7 @@ package amq_pkg;
     logic [ORDER_COUNT_W-1:0] activity_max;
     logic [ORDER_COUNT_W-1:0] order_limit;
     logic [DWELL_W-1:0] loss_dwell;
+    logic [DWELL_W-1:0] loss_holdoff;
     // AGC and signal detect
     logic [7:0] agc_target;
     logic [7:0] agc_deadband;
@@ -374,6 +376,7 @@ package amq_pkg;
       activity_max: 12'd1792,
       order_limit: 12'd64,
       loss_dwell: 20'd81920,
+      loss_holdoff: 20'd65536,
       agc_target: 8'd18,
       agc_deadband: 8'd3,
       agc_track_deadband: 8'd10,

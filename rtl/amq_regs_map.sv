@@ -591,6 +591,12 @@ module amq_regs_map
         config_next.loss_dwell = write_word[DWELL_W-1:0];
       end
 
+      REG_LOSS_HOLDOFF: begin
+        read_word[DWELL_W-1:0] = config_q.loss_holdoff;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.loss_holdoff = write_word[DWELL_W-1:0];
+      end
+
       default: begin
         mapped = 1'b0;
       end

@@ -19,6 +19,16 @@ module amq_seq
   logic                    enter_track;
   logic                    signal_lost;
   logic                    idle_request;
+  logic                    round_failed;
+  logic                    round_lost;
+  logic                    loss_wait;
+  logic                    loss_wait_set;
+  logic                    loss_wait_clear;
+  logic      [DWELL_W-1:0] holdoff_count;
+  logic      [DWELL_W-1:0] holdoff_count_plus;
+  logic                    holdoff_count_enable;
+  logic                    holdoff_done;
+  logic                    may_leave_idle;
 
   logic                    load_preset;
   logic                    start_round;
@@ -93,10 +103,13 @@ module amq_seq
       .loss       (activity_loss)
   );
 
-  // Return to IDLE on signal detect loss or on bad windows for the loss dwell
+  // Return to IDLE on signal detect loss, on bad windows for the loss dwell,
+  // or at the end of a BLIND round without handover while the last window is bad
   assign activity_lost = activity_loss &&
       ((state == ST_TRAIN) || (state == ST_TRACK) || (state == ST_MANUAL));
-  assign signal_lost = (state != ST_IDLE) && (!ctrl.signal_detect || activity_lost);
+  assign round_failed = blind_timeout_hit && classes_exhausted && !(dwell_done && activity_ok);
+  assign round_lost = round_failed && !activity_ok;
+  assign signal_lost = (state != ST_IDLE) && (!ctrl.signal_detect || activity_lost || round_lost);
   assign idle_request = !regbus.cfg.enable || regbus.restart || signal_lost ||
       ((state == ST_MANUAL) && !regbus.cfg.manual);
 
@@ -156,6 +169,30 @@ module amq_seq
       (symbols_in_state_plus >= regbus.cfg.blind_timeout);
   assign settled = symbols_in_state >= regbus.cfg.settle_dwell;
 
+  // Hold IDLE after a loss that signal detect did not see. A drop of signal
+  // detect ends the wait, because a new cable then starts at once.
+  assign loss_wait_set = activity_lost || round_lost;
+  assign loss_wait_clear = !ctrl.signal_detect || !regbus.cfg.enable || regbus.restart ||
+      (state != ST_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) loss_wait <= 1'b0;
+    else if (loss_wait_set) loss_wait <= 1'b1;
+    else if (loss_wait_clear && loss_wait) loss_wait <= 1'b0;
+  end
+
+  // Count the wait, a hold-off of 0 acts as 1
+  assign holdoff_count_plus = (&holdoff_count) ? holdoff_count : holdoff_count + DWELL_W'(1);
+  assign holdoff_done = holdoff_count_plus >= regbus.cfg.loss_holdoff;
+  assign holdoff_count_enable = loss_wait || (holdoff_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) holdoff_count <= '0;
+    else if (holdoff_count_enable) holdoff_count <= loss_wait ? holdoff_count_plus : '0;
+  end
+
+  assign may_leave_idle = ctrl.signal_detect && (!loss_wait || holdoff_done);
+
   // Next state
   always_comb begin
     state_next  = state;
@@ -168,7 +205,7 @@ module amq_seq
     end else begin
       case (state)
         ST_IDLE: begin
-          if (ctrl.signal_detect) begin
+          if (may_leave_idle) begin
             state_next = ST_AGC;
           end
         end

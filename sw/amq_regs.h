@@ -75,6 +75,7 @@
 #define AMQ_REG_ORDER_LIMIT                          0x320u
 #define AMQ_REG_LOSS_DWELL                           0x324u
 #define AMQ_REG_ACTIVITY_MAX                         0x328u
+#define AMQ_REG_LOSS_HOLDOFF                         0x330u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -594,5 +595,10 @@
 #define AMQ_ACTIVITY_MAX_MAXIMUM_SHIFT               0u
 #define AMQ_ACTIVITY_MAX_MAXIMUM_MASK                0x00000FFFu
 #define AMQ_ACTIVITY_MAX_RESET                       0x00000700u
+
+/* LOSS_HOLDOFF (RW) */
+#define AMQ_LOSS_HOLDOFF_HOLDOFF_SHIFT               0u
+#define AMQ_LOSS_HOLDOFF_HOLDOFF_MASK                0x000FFFFFu
+#define AMQ_LOSS_HOLDOFF_RESET                       0x00010000u
 
 #endif

@@ -12,6 +12,10 @@ module amq_seq_checker
     input logic                    restart,
     input logic                    preset_load,
     input logic                    blind_timeout_hit,
+    input logic                    classes_exhausted,
+    input logic                    signal_detect,
+    input logic                    enable,
+    input logic      [DWELL_W-1:0] loss_holdoff,
     input logic                    tr_hold_start,
     input logic                    dec_enable,
     input logic                    cells_free,
@@ -73,6 +77,11 @@ module amq_seq_checker
   logic                    previous_prune_en;
   tap_mask_t               previous_live_mask;
   logic                    entered_idle;
+  logic                    previous_signal_detect;
+  logic                    loss_entry;
+  logic                    waiting;
+  logic      [DWELL_W-1:0] wait_count;
+  logic      [  DWELL_W:0] wait_limit;
   logic                    entered_blind;
   logic                    entered_track;
   logic                    left_track;
@@ -92,9 +101,9 @@ module amq_seq_checker
   logic                    round_reconfigured;
 
   // Prune window, counted here from the disturbances themselves
-  logic      [     15:0] hold_count;
-  logic                  window_void;
-  logic                  window_clean;
+  logic      [       15:0] hold_count;
+  logic                    window_void;
+  logic                    window_clean;
   logic      [DWELL_W+1:0] clean_count;
   logic      [DWELL_W+1:0] clean_count_plus;
   logic      [DWELL_W+1:0] settle_end;
@@ -102,20 +111,21 @@ module amq_seq_checker
   logic      [       30:0] measure_sum;
   logic      [       30:0] measure_total;
   logic      [       31:0] measure_limit;
-  tap_mask_t             pruned_taps;
-  tap_mask_t             taps_back;
-  logic                  stays_in_policy;
+  tap_mask_t               pruned_taps;
+  tap_mask_t               taps_back;
+  logic                    stays_in_policy;
 
   // Keep the previous cycle
   always_ff @(posedge clk) begin
-    previous_state       <= state;
-    previous_restart     <= restart;
-    previous_timeout     <= blind_timeout_hit;
-    previous_activity_ok <= activity_ok;
-    previous_prune_pass  <= prune_pass;
-    previous_check_fail  <= check_fail;
-    previous_prune_en    <= prune_en;
-    previous_live_mask   <= live_mask;
+    previous_state         <= state;
+    previous_restart       <= restart;
+    previous_timeout       <= blind_timeout_hit;
+    previous_activity_ok   <= activity_ok;
+    previous_prune_pass    <= prune_pass;
+    previous_check_fail    <= check_fail;
+    previous_prune_en      <= prune_en;
+    previous_live_mask     <= live_mask;
+    previous_signal_detect <= signal_detect;
   end
 
   // Count a BLIND round, four timeouts at most with a timeout of 0 acting as 1
@@ -143,6 +153,25 @@ module amq_seq_checker
   assign entered_blind = (state == ST_BLIND) && (previous_state != ST_BLIND);
   assign entered_track = (state == ST_TRACK) && (previous_state != ST_TRACK);
   assign left_track = (state != ST_TRACK) && (previous_state == ST_TRACK);
+
+  // Follow the IDLE wait after a loss that signal detect did not see
+  assign loss_entry = entered_idle && ev_signal_lost && previous_signal_detect;
+  assign wait_limit = (loss_holdoff == '0) ? (DWELL_W + 1)'(1) : {1'b0, loss_holdoff};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+      wait_count <= '0;
+    end else if (loss_entry && signal_detect && enable && !restart) begin
+      waiting <= 1'b1;
+      wait_count <= DWELL_W'(1);
+    end else if (!signal_detect || !enable || restart || (state != ST_IDLE)) begin
+      waiting <= 1'b0;
+      wait_count <= '0;
+    end else if (waiting && !(&wait_count)) begin
+      wait_count <= wait_count + DWELL_W'(1);
+    end
+  end
 
   // Count consecutive TRACK symbols above the alarm threshold
   assign alarm_condition = (state == ST_TRACK) && (mse > mse_alarm);
@@ -274,6 +303,18 @@ module amq_seq_checker
     activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL}) |=>
         (state == ST_IDLE) && ev_signal_lost);
 
+  // A round without handover ends in IDLE while the last window is bad
+  a_round_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_BLIND) && blind_timeout_hit && classes_exhausted && !activity_ok |=>
+        (state == ST_IDLE) && ev_signal_lost);
+
+  // IDLE holds for the hold-off after such a loss
+  a_loss_holdoff :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (state == ST_IDLE) && waiting && ({1'b0, wait_count} + (DWELL_W + 1)'(1) < wait_limit) |=>
+        state == ST_IDLE);
+
   // Every tap live outside TRACK, the cursor always
   a_live_outside_track :
   assert property (@(posedge clk) disable iff (!rst_n) state != ST_TRACK |-> live_mask == '1);
@@ -319,6 +360,10 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .restart          (regbus.restart),
     .preset_load      (ctrl.preset_load),
     .blind_timeout_hit(blind_timeout_hit),
+    .classes_exhausted(classes_exhausted),
+    .signal_detect    (ctrl.signal_detect),
+    .enable           (regbus.cfg.enable),
+    .loss_holdoff     (regbus.cfg.loss_holdoff),
     .tr_hold_start    (ctrl.tr_hold_start),
     .dec_enable       (ctrl.dec_enable),
     .cells_free       (ctrl.cells_free),

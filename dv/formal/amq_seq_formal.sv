@@ -50,6 +50,14 @@ module amq_seq_formal
   logic   [DWELL_W+2:0] round_bound;
   logic   [DWELL_W+2:0] round_start;
   logic   [CLASS_W-1:0] round_index;
+  logic                 round_end;
+  logic                 round_end_last;
+  logic                 round_bad_last;
+  logic                 quiet_loss;
+  logic                 waiting;
+  logic   [DWELL_W-1:0] wait_count;
+  logic   [  DWELL_W:0] wait_limit;
+  logic                 leave_ok_last;
 
   // Drive the unit's inputs from free signals
   assign dec.valid            = dec_valid;
@@ -127,10 +135,33 @@ module amq_seq_formal
     else round_count <= round_count + (DWELL_W + 3)'(1);
   end
 
+  // Mark the last symbol of a round, where the fourth class times out
+  assign round_end = (state == ST_BLIND) && (round_count == round_bound - (DWELL_W + 3)'(1));
+
   // Note the requests that send any state to IDLE, and signal loss
-  assign idle_cause = !cfg.enable || restart || !signal_detect || u_seq.activity_loss;
-  assign loss_due = (state != ST_IDLE) && (!signal_detect ||
-      (u_seq.activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL})));
+  assign idle_cause = !cfg.enable || restart || !signal_detect || u_seq.activity_loss ||
+      (round_end && !u_seq.activity_ok);
+  assign quiet_loss = (u_seq.activity_loss && (state inside {ST_TRAIN, ST_TRACK, ST_MANUAL})) ||
+      (round_end && !u_seq.activity_ok);
+  assign loss_due = (state != ST_IDLE) && (!signal_detect || quiet_loss);
+
+  // Follow the IDLE wait after a loss that signal detect did not see
+  assign wait_limit = (cfg.loss_holdoff == '0) ? (DWELL_W + 1)'(1) : {1'b0, cfg.loss_holdoff};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+      wait_count <= '0;
+    end else if (quiet_loss) begin
+      waiting <= 1'b1;
+      wait_count <= '0;
+    end else if (!signal_detect || !cfg.enable || restart || (state != ST_IDLE)) begin
+      waiting <= 1'b0;
+      wait_count <= '0;
+    end else if (waiting && !(&wait_count)) begin
+      wait_count <= wait_count + DWELL_W'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     state_last      <= state;
@@ -138,6 +169,9 @@ module amq_seq_formal
     idle_cause_last <= idle_cause;
     loss_due_last   <= rst_n && loss_due;
     idle_quiet_last <= rst_n && (state == ST_IDLE) && !signal_detect;
+    round_end_last  <= rst_n && round_end;
+    round_bad_last  <= rst_n && round_end && !u_seq.activity_ok;
+    leave_ok_last   <= !waiting || ({1'b0, wait_count} + (DWELL_W + 1)'(1) >= wait_limit);
   end
 
   always_comb begin
@@ -149,6 +183,16 @@ module amq_seq_formal
       // and that IDLE is not left without signal detect
       assert (!loss_due_last || ((state == ST_IDLE) && regbus.ev_signal_lost));
       assert (!idle_quiet_last || (state == ST_IDLE));
+
+      // Check that a round ends in IDLE with the event while its last window
+      // is bad, and that IDLE holds for the hold-off after such a loss
+      assert (!round_bad_last || ((state == ST_IDLE) && regbus.ev_signal_lost));
+      assert (!round_end_last || (state != ST_BLIND));
+      assert (!((state_last == ST_IDLE) && (state != ST_IDLE)) || leave_ok_last);
+      assert (waiting == u_seq.loss_wait);
+      assert (!waiting || (wait_count == u_seq.holdoff_count));
+      cover (round_bad_last);
+      cover ((state_last == ST_IDLE) && (state == ST_AGC) && u_seq.loss_wait);
 
       // Check that TRACK is left only for BLIND or IDLE
       assert (!(state_last == ST_TRACK) || (state inside {ST_TRACK, ST_BLIND, ST_IDLE}));

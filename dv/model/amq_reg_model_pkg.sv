@@ -171,6 +171,7 @@ package amq_reg_model_pkg;
       define("ORDER_LIMIT", REG_ORDER_LIMIT, ACCESS_RW, 32'h0000_0FFF, 32'd64);
       define("LOSS_DWELL", REG_LOSS_DWELL, ACCESS_RW, 32'h000F_FFFF, 32'd81920);
       define("ACTIVITY_MAX", REG_ACTIVITY_MAX, ACCESS_RW, 32'h0000_0FFF, 32'd1792);
+      define("LOSS_HOLDOFF", REG_LOSS_HOLDOFF, ACCESS_RW, 32'h000F_FFFF, 32'd65536);
     endfunction
 
     function void reset();

@@ -245,6 +245,9 @@ static const struct header_register registers[] = {
     {"ACTIVITY_MAX", AMQ_REG_ACTIVITY_MAX,
      AMQ_ACTIVITY_MAX_MAXIMUM_MASK,
      1, AMQ_ACTIVITY_MAX_RESET},
+    {"LOSS_HOLDOFF", AMQ_REG_LOSS_HOLDOFF,
+     AMQ_LOSS_HOLDOFF_HOLDOFF_MASK,
+     1, AMQ_LOSS_HOLDOFF_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
