@@ -1049,7 +1049,9 @@ Tone handover and a cell release                   only a cell free at the start
                                                    can take the handover
 Interrupt clear and a new event on the same bit    event wins, the bit stays set
 Software restart and an APB write                  the write completes
-Software restart and signal loss                   IDLE, one ``SIGNAL_LOST`` event
+Software restart and signal loss                   IDLE, one ``SIGNAL_LOST`` event, and
+                                                   the ``LOSS_HOLDOFF`` wait after a loss by
+                                                   the activity check or a failed round
 Freeze and an update in flight                     the update is dropped
 Software tap write and an FFE update in flight     the update is dropped
 =================================================  ==========================================
