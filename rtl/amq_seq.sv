@@ -19,7 +19,6 @@ module amq_seq
   logic                    enter_track;
   logic                    signal_lost;
   logic                    idle_request;
-  logic                    round_failed;
   logic                    round_lost;
   logic                    loss_wait;
   logic                    loss_wait_set;
@@ -107,8 +106,7 @@ module amq_seq
   // or at the end of a BLIND round without handover while the last window is bad
   assign activity_lost = activity_loss &&
       ((state == ST_TRAIN) || (state == ST_TRACK) || (state == ST_MANUAL));
-  assign round_failed = blind_timeout_hit && classes_exhausted && !(dwell_done && activity_ok);
-  assign round_lost = round_failed && !activity_ok;
+  assign round_lost = blind_timeout_hit && classes_exhausted && !activity_ok;
   assign signal_lost = (state != ST_IDLE) && (!ctrl.signal_detect || activity_lost || round_lost);
   assign idle_request = !regbus.cfg.enable || regbus.restart || signal_lost ||
       ((state == ST_MANUAL) && !regbus.cfg.manual);
