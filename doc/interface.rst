@@ -279,9 +279,11 @@ signal detect, a software restart or ``CTRL.ENABLE`` at 0 ends the wait, so
 a new cable plugged in starts at once. With tones alone, the sequencer
 therefore repeats IDLE, AGC and one round, and raises ``SIGNAL_LOST`` at the
 end of each round, at most every 65,536 + 6,002 + 196,608 = 268,146 symbols
-with the reset values. When the far end comes back while the tones stay,
-``lock`` follows within ``LOSS_HOLDOFF`` plus the startup schedule, at most
-65,536 + 210,802 = 276,338 symbols with the reset values.
+with the reset values. A far end that starts while tones alone hold signal
+detect gives no new signal detect, so the startup target does not apply to it.
+It may meet the end of a round and the hold-off before a new round starts, and
+``lock`` then follows at most 196,608 + 65,536 + 210,802 = 472,946 symbols after
+it starts, with the reset values.
 
 The update strobe marks the symbols on which coefficients may update. It comes
 on every symbol outside TRACK, during the first ``SETTLE_DWELL`` symbols of
