@@ -77,6 +77,7 @@
 #define AMQ_REG_ACTIVITY_MAX                         0x328u
 #define AMQ_REG_RFI_CONFIRM                          0x360u
 #define AMQ_REG_RFI_FREEZE                           0x364u
+#define AMQ_REG_LOSS_HOLDOFF                         0x330u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -607,5 +608,10 @@
 #define AMQ_RFI_FREEZE_LENGTH_SHIFT                  0u
 #define AMQ_RFI_FREEZE_LENGTH_MASK                   0x000FFFFFu
 #define AMQ_RFI_FREEZE_RESET                         0x00002000u
+
+/* LOSS_HOLDOFF (RW) */
+#define AMQ_LOSS_HOLDOFF_HOLDOFF_SHIFT               0u
+#define AMQ_LOSS_HOLDOFF_HOLDOFF_MASK                0x000FFFFFu
+#define AMQ_LOSS_HOLDOFF_RESET                       0x00010000u
 
 #endif

@@ -173,6 +173,7 @@ package amq_reg_model_pkg;
       define("ACTIVITY_MAX", REG_ACTIVITY_MAX, ACCESS_RW, 32'h0000_0FFF, 32'd1792);
       define("RFI_CONFIRM", REG_RFI_CONFIRM, ACCESS_RW, 32'h000F_FFFF, 32'd4096);
       define("RFI_FREEZE", REG_RFI_FREEZE, ACCESS_RW, 32'h000F_FFFF, 32'd8192);
+      define("LOSS_HOLDOFF", REG_LOSS_HOLDOFF, ACCESS_RW, 32'h000F_FFFF, 32'd65536);
     endfunction
 
     function void reset();

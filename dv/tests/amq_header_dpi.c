@@ -252,6 +252,9 @@ static const struct header_register registers[] = {
     {"RFI_FREEZE", AMQ_REG_RFI_FREEZE,
      AMQ_RFI_FREEZE_LENGTH_MASK,
      1, AMQ_RFI_FREEZE_RESET},
+    {"LOSS_HOLDOFF", AMQ_REG_LOSS_HOLDOFF,
+     AMQ_LOSS_HOLDOFF_HOLDOFF_MASK,
+     1, AMQ_LOSS_HOLDOFF_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
