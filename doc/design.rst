@@ -106,11 +106,19 @@ Automatic gain control
     slicer level, and each of those steps is compensated digitally.
 
 Offset and baseline wander
-    Offset removal is a slow running mean of the samples. The BLW estimator is
-    subtracted ahead of the FFE and adapts from the slicer error in two gears.
-    A long run of one level flags the fast gear and freezes the other
-    equalizer loops, so that the DC of the run goes into the BLW estimate
-    alone.
+    Offset removal is a slow running mean of the samples. The BLW estimator
+    predicts the wander from the decisions: a first-order low-pass at the
+    transformer corner, built from two shifts, times a gain, plus a trim. Only
+    the gain and the trim adapt from the slicer error, the gain by the sign of
+    the low-pass state, and both loops stay far below the lowest tone that a
+    cell takes, so a tone near 0.7 MHz is left to the cells. The low-pass is a
+    filter state that moves on every symbol, while the gain and trim registers
+    share one enable, ``blw_update``, which in the slow gear is high in the same
+    cycle as the FFE engine's write of the same strobe. A long run of one level
+    switches the gain and trim to the fast gear and freezes the other equalizer
+    loops, so that what the prediction misses goes into the estimator alone. At
+    a transformer corner twice the programmed one, the prediction misses by
+    about a fifth of the level A at the peak of a 1,024-symbol run.
 
 Timing recovery
     The Mueller-Müller detector works on the conditioned samples before the

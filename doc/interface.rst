@@ -267,29 +267,105 @@ window in which mean · 256 · 10^(-(``pga_gain`` - 12)/20) is at least
 span at least ``SD_DWELL`` symbols. Signal loss is the deassertion in any state
 other than IDLE.
 
-Baseline wander correction subtracts an estimate b from the sample at the
-second register stage of the front end, ahead of the gain compensation. The
-estimate is s0.28 in full-scale units and is rounded to the sample LSB (2^-9,
-halves up) for the subtraction. It is 0 after reset and after every
-re-initialization of the adaptive state.
+Baseline wander correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The estimator uses a symbol when the decision broadcast marks it valid and
-neither erased nor guarded, the state is BLIND, TRAIN or TRACK, and
-``CTRL.BLW_EN`` is 1. In its fast gear it updates on every used symbol, and in
-its slow gear only on used symbols that carry the update strobe. The fast gear
-applies in BLIND and TRAIN, and in TRACK while a run is reported.
-``STATUS.BLW_FAST`` shows the fast gear. Each update is
+The line transformer removes the low-pass part of the line signal at its
+corner, so the wander that it leaves on a sample is the decisions' low-pass at
+the corner times the DC gain from the line to the ADC. The BLW estimator
+predicts it from the decisions instead of integrating the error, because an
+error-driven loop fast enough for a long run at the 200 kHz corner would also
+cancel a tone near 0.7 MHz. The estimate
 
-    b = sat(b + round(e(n) · 2^-MU))
+    b = t - g · s
 
-where e(n) is the error of the symbol in full-scale units and MU is
-``MU_BLW.FAST`` or ``MU_BLW.SLOW`` for the gear. round() goes to the nearest
-multiple of 2^-28, halves up, and sat() limits b to [-1, 1 - 2^-28] and sets
-``SAT_FLAGS`` bit 7. A positive error means that the sample was too high, so b
-grows. The error of a symbol reaches the estimator 9 cycles after its main
-sample left the front end, and the new estimate first acts on the sample that
-leaves the front end 13 cycles after that main sample. With ``CTRL.BLW_EN`` at
-0 the estimate holds and is still subtracted.
+is subtracted from the sample at the second register stage of the front end,
+ahead of the gain compensation. s is a first-order low-pass of the decisions
+at the corner that ``BLW_CORNER`` sets, g is an adaptive gain and t an adaptive
+trim. A positive error means that the sample was too high, so b grows.
+
+The estimator runs while the state is BLIND, TRAIN or TRACK and ``CTRL.BLW_EN``
+is 1. Otherwise s, g and t hold and b is still subtracted. Reset and every
+re-initialization of the adaptive state set s = 0, g = 0.5 and t = 0, so b is 0
+until the first decision arrives.
+
+===========  ======  ======  ======================================================
+Quantity     Bits    Format  Role
+===========  ======  ======  ======================================================
+s            24      s1.22   filter state, moves on every valid symbol
+g            25      s2.22   gain coefficient, full-scale units per decision level
+t            29      s0.28   trim coefficient, full-scale units
+b            12      s2.9    estimate as subtracted, the sample format
+===========  ======  ======  ======================================================
+
+Filter state
+    In every cycle in which the decision broadcast is valid and the estimator
+    runs, with d = a(n) · 2^22 - s in units of 2^-22,
+
+        s = s + floor(d · 2^-A) + floor(d · 2^-B)
+
+    where A and B are ``BLW_CORNER.SHIFT_A`` and ``BLW_CORNER.SHIFT_B`` and a
+    field of 0 drops its term. Erased and guarded symbols are included, because
+    the line carried them all. The pole 1 - 2^-A - 2^-B sits at
+    fc = -ln(1 - 2^-A - 2^-B) · 125 MHz / 2π. The reset fields 8 and 10 give
+    97 kHz, the nearest to the nominal 100 kHz, and 7 and 9 give 195 kHz for
+    the 200 kHz corner. s is a filter state, not a coefficient. It moves on
+    every valid symbol, and the update count of the power target leaves it
+    out.
+
+Gain and trim
+    The estimator uses a symbol when the decision broadcast marks it valid and
+    neither erased nor guarded, and the estimator runs. In its fast gear it
+    updates g and t on every used symbol, and in its slow gear only on used
+    symbols that carry the update strobe. The fast gear applies in BLIND and
+    TRAIN, and in TRACK while a run is reported. ``STATUS.BLW_FAST`` shows the
+    fast gear. With e the error in units of 2^-10 taken in the cycle T of the
+    broadcast, and s the filter state held in cycle T,
+
+        g = sat(g - sgn(s) · round(e · 2^(12 - MU_G)))     in units of 2^-22
+
+        t = sat(t + round(e · 2^(18 - ``MU_BLW.TRIM``)))    in units of 2^-28
+
+    where MU_G is ``MU_BLW.GAIN_FAST`` or ``MU_BLW.GAIN_SLOW`` for the gear in
+    T and sgn(0) = 0. round() goes to the nearest integer, halves up, and sat()
+    limits g to [-4, 4 - 2^-22] and t to [-1, 1 - 2^-28]. Both writes land at
+    the end of cycle T + 2, the same cycle as the FFE engine's write of the same
+    strobe, and a clipped write sets ``SAT_FLAGS`` bit 7 in cycle T + 3. The
+    correlation uses the sign of s, so that g converges within the acquisition
+    states on ordinary data, where \|s\| is a few hundredths, and moves no faster
+    than the gain step during a long run, where \|s\| approaches 1.
+
+Estimate
+    In every cycle j the estimator forms p = floor(g / 2^11) · floor(s / 2^12)
+    and t' = floor(t / 2^7), both in units of 2^-21, and
+
+        b = sat(floor((t' - p) / 2^12 + 1/2))              in units of 2^-9
+
+    where sat() limits b to the sample range [-4, 4 - 2^-9] and sets
+    ``SAT_FLAGS`` bit 7. The b formed from the values held in cycle j is
+    subtracted from the value that was on ``adc_data`` in cycle j + 1. A
+    decision broadcast in cycle T therefore first moves b for the value on
+    ``adc_data`` in cycle T + 2, and a gain or trim update from the error of
+    cycle T first acts on the value of cycle T + 4.
+
+The gain and trim loops close through the FFE, so their loop gain per update
+is (2^-MU_G · \|s\| + 2^-``MU_BLW.TRIM``) · G_FFE, where G_FFE is the FFE's DC
+gain, the sum of its coefficients. The presets have G_FFE between 1.29 (100 m)
+and 1.72 (10 m). From an update to the first error that it changes takes about 17 cycles, so
+the loops are stable while that loop gain stays below 0.07. With the reset
+steps that holds for G_FFE up to 14. The bandwidth of the gain loop in a long
+run, where \|s\| is close to 1, is 2^-MU_G · G_FFE · 125 MHz / 2π (134 kHz at
+10 m with the reset steps), and the trim loop's is
+2^-``MU_BLW.TRIM`` · G_FFE · 125 MHz / 2π (33 kHz). Both stay well below the
+lowest tone that a cell takes (0.5 MHz). The gain g settles at the DC gain from the line to the sample,
+about the PGA gain in linear units on the testbench's cable models.
+
+Set ``BLW_CORNER`` to the corner of the transformer in use. Its reset value
+is the nominal corner. ``BLW_GAIN`` and ``BLW_TRIM`` read back the top 16 bits
+of g and t (truncated) as held in the access phase.
+
+Run detector
+~~~~~~~~~~~~
 
 The run detector keeps a running mean r of the decisions, with 24 fractional
 bits, 0 after reset and re-initialization. For every symbol that the broadcast
@@ -558,8 +634,8 @@ that edge ``pready`` is high, so an APB transfer whose setup phase is in the
 first cycle after reset completes normally. The sequencer starts in IDLE.
 
 A software restart (``CTRL.RESTART``) returns the sequencer to IDLE and
-re-initializes the adaptive state (level, MSE, BLW and offset estimates, tone
-cells, counters). It keeps every register of the APB map, the coefficients
+re-initializes the adaptive state (level, MSE, BLW filter state, gain and
+trim, offset estimate, tone cells, counters). It keeps every register of the APB map, the coefficients
 until the next preset load, the PI phase and the timing frequency.
 
 APB port
@@ -638,7 +714,7 @@ Offset  Name                   Access  Contents
 0x200   MU_FFE                 RW      FFE step shifts
 0x204   MU_DFE                 RW      DFE step shifts
 0x208   MU_LEVEL               RW      level step shifts
-0x20C   MU_BLW                 RW      BLW step shifts
+0x20C   MU_BLW                 RW      BLW gain and trim step shifts
 0x210   MU_RFI                 RW      tone weight steps and leak
 0x214   TR_GAIN                RW      timing loop gains
 0x218   RFI_PLL                RW      tone PLL gains
@@ -681,6 +757,9 @@ Offset  Name                   Access  Contents
 0x2E0   ACQ_CFG                RW      scan averaging and floor ratio
 0x2E4   ACQ_DET_THR            RW      [23:0] absolute detection threshold
 0x2EC   ACQ_REST               RW      [15:0] rest between scans in symbols
+0x3A0   BLW_CORNER             RW      BLW low-pass corner as two shifts
+0x3A4   BLW_GAIN               RO      [15:0] BLW gain g, s2.13, 0x1000 after reset
+0x3A8   BLW_TRIM               RO      [15:0] BLW trim t, s0.15, 0 after reset
 ======  =====================  ======  ================================================
 
 Fields
@@ -728,8 +807,9 @@ MU_DFE                4:0     ACQ              9
 MU_DFE                12:8    TRACK            13
 MU_LEVEL              4:0     ACQ              9
 MU_LEVEL              12:8    TRACK            13
-MU_BLW                4:0     FAST             5
-MU_BLW                12:8    SLOW             5
+MU_BLW                4:0     GAIN_FAST        8        gain step shift, fast gear
+MU_BLW                12:8    GAIN_SLOW        8        gain step shift, slow gear
+MU_BLW                20:16   TRIM             10       trim step shift, both gears
 MU_RFI                4:0     W_PULLIN         5        weight step shift, pull-in gear
 MU_RFI                12:8    W_TRACK          8        weight step shift, tracking gear
 MU_RFI                20:16   LEAK             16       weight leak shift
@@ -791,6 +871,8 @@ ACQ_CFG               2:0     AVERAGE          1        scans averaged, 2^AVERAG
 ACQ_CFG               7:4     FLOOR_RATIO      2        peak over floor, as a shift
 ACQ_DET_THR           23:0    THRESHOLD        2048     U16.8 bin power
 ACQ_REST              15:0    REST             1024     symbols between scans
+BLW_CORNER            4:0     SHIFT_A          8        first low-pass term, 0 drops it
+BLW_CORNER            12:8    SHIFT_B          10       second low-pass term, 0 drops it
 ====================  ======  ===============  =======  ====================================
 
 Interrupts
@@ -823,7 +905,7 @@ Bit  Name            Event
 
 ``SAT_FLAGS`` holds one sticky bit per group: 0 front end, 1 FFE output,
 2 FFE coefficients, 3 canceller, 4 slicer and error, 5 DFE coefficients and
-level, 6 timing frequency, 7 BLW estimate, 8 tone acquisition.
+level, 6 timing frequency, 7 BLW gain, trim and estimate, 8 tone acquisition.
 
 Software tap write
 ~~~~~~~~~~~~~~~~~~
