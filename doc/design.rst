@@ -111,14 +111,18 @@ Offset and baseline wander
     transformer corner, built from two shifts, times a gain, plus a trim. Only
     the gain and the trim adapt from the slicer error, the gain by the sign of
     the low-pass state, and both loops stay far below the lowest tone that a
-    cell takes, so a tone near 0.7 MHz is left to the cells. The low-pass is a
-    filter state that moves on every symbol, while the gain and trim registers
-    share one enable, ``blw_update``, which in the slow gear is high in the same
-    cycle as the FFE engine's write of the same strobe. A long run of one level
-    switches the gain and trim to the fast gear and freezes the other equalizer
-    loops, so that what the prediction misses goes into the estimator alone. At
-    a transformer corner twice the programmed one, the prediction misses by
-    about a fifth of the level A at the peak of a 1,024-symbol run.
+    cell takes, so a tone near 0.7 MHz is left to the cells. The prediction
+    starts in TRAIN, because in BLIND the decisions are often wrong and a
+    prediction from them would push the slicer further the same way. The
+    low-pass is a filter state that moves on every symbol, while the gain and
+    trim registers share one enable, ``blw_update``, which in the slow gear is
+    high in the same cycle as the FFE engine's write of the same strobe. A long
+    run of one level switches the gain and trim to the fast gear and freezes
+    the other equalizer loops, so that what the prediction misses goes into the
+    estimator alone. The corner register must match the transformer. At a
+    corner twice the programmed one the gain absorbs the difference during a
+    long run and the tone cells lose 10 dB or more of their suppression across
+    the run.
 
 Timing recovery
     The Mueller-Müller detector works on the conditioned samples before the

@@ -282,7 +282,10 @@ cancel a tone near 0.7 MHz. The estimate
 is subtracted from the sample at the second register stage of the front end,
 ahead of the gain compensation. s is a first-order low-pass of the decisions
 at the corner that ``BLW_CORNER`` sets, g is an adaptive gain and t an adaptive
-trim. A positive error means that the sample was too high, so b grows.
+trim. A positive error means that the sample was too high, so b grows. The
+prediction g · s is formed only in TRAIN and TRACK, and b = t in every other
+state. In BLIND the decisions come from a preset that does not fit the channel
+yet, and a prediction from wrong decisions would feed back on them.
 
 The estimator runs while the state is BLIND, TRAIN or TRACK and ``CTRL.BLW_EN``
 is 1. Otherwise s, g and t hold and b is still subtracted. Reset and every
@@ -327,17 +330,19 @@ Gain and trim
         t = sat(t + round(e · 2^(18 - ``MU_BLW.TRIM``)))    in units of 2^-28
 
     where MU_G is ``MU_BLW.GAIN_FAST`` or ``MU_BLW.GAIN_SLOW`` for the gear in
-    T and sgn(0) = 0. round() goes to the nearest integer, halves up, and sat()
-    limits g to [-4, 4 - 2^-22] and t to [-1, 1 - 2^-28]. Both writes land at
-    the end of cycle T + 2, the same cycle as the FFE engine's write of the same
-    strobe, and a clipped write sets ``SAT_FLAGS`` bit 7 in cycle T + 3. The
-    correlation uses the sign of s, so that g converges within the acquisition
-    states on ordinary data, where \|s\| is a few hundredths, and moves no faster
-    than the gain step during a long run, where \|s\| approaches 1.
+    T and sgn(0) = 0. In BLIND the gain step is 0, so g holds while t adapts.
+    round() goes to the nearest integer, halves up, and sat() limits g to
+    [-4, 4 - 2^-22] and t to [-1, 1 - 2^-28]. Both writes land at the end of
+    cycle T + 2, the same cycle as the FFE engine's write of the same strobe,
+    and a clipped write sets ``SAT_FLAGS`` bit 7. The correlation uses
+    the sign of s, so that g converges on ordinary data in TRAIN and early
+    TRACK, where \|s\| is a few hundredths, and moves no faster than the gain
+    step during a long run, where \|s\| approaches 1.
 
 Estimate
     In every cycle j the estimator forms p = floor(g / 2^11) · floor(s / 2^12)
-    and t' = floor(t / 2^7), both in units of 2^-21, and
+    while the state is TRAIN or TRACK and p = 0 otherwise, and
+    t' = floor(t / 2^7), both in units of 2^-21, and
 
         b = sat(floor((t' - p) / 2^12 + 1/2))              in units of 2^-9
 
@@ -351,14 +356,15 @@ Estimate
 The gain and trim loops close through the FFE, so their loop gain per update
 is (2^-MU_G · \|s\| + 2^-``MU_BLW.TRIM``) · G_FFE, where G_FFE is the FFE's DC
 gain, the sum of its coefficients. The presets have G_FFE between 1.29 (100 m)
-and 1.72 (10 m). From an update to the first error that it changes takes about 17 cycles, so
-the loops are stable while that loop gain stays below 0.07. With the reset
-steps that holds for G_FFE up to 14. The bandwidth of the gain loop in a long
+and 1.72 (10 m). From an update to the first error that it changes takes
+about 17 cycles, so the loops are stable while that loop gain stays below
+0.07. With the reset steps that holds for G_FFE up to 14. The bandwidth of the gain loop in a long
 run, where \|s\| is close to 1, is 2^-MU_G · G_FFE · 125 MHz / 2π (134 kHz at
 10 m with the reset steps), and the trim loop's is
 2^-``MU_BLW.TRIM`` · G_FFE · 125 MHz / 2π (33 kHz). Both stay well below the
-lowest tone that a cell takes (0.5 MHz). The gain g settles at the DC gain from the line to the sample,
-about the PGA gain in linear units on the testbench's cable models.
+lowest tone that a cell takes (0.5 MHz). The gain g settles at the DC gain
+from the line to the sample, about the PGA gain in linear units on the
+testbench's cable models.
 
 Set ``BLW_CORNER`` to the corner of the transformer in use. Its reset value
 is the nominal corner. ``BLW_GAIN`` and ``BLW_TRIM`` read back the top 16 bits

@@ -58,6 +58,8 @@ module amq_fe
   sample_t blw_term;
   logic blw_fast;
   logic blw_saturated;
+  logic [BLW_READ_W-1:0] blw_gain;
+  logic [BLW_READ_W-1:0] blw_trim;
 
   amq_fe_blw u_blw (
       .clk            (clk),
@@ -69,12 +71,18 @@ module amq_fe
       .run_active     (run_active),
       .symbol_valid   (dec.valid),
       .symbol_adapt_ok(dec.adapt_ok),
+      .symbol         (dec.symbol),
       .error          (dec.error),
-      .mu_fast        (regbus.cfg.mu_blw_fast),
-      .mu_slow        (regbus.cfg.mu_blw_slow),
+      .corner_a       (regbus.cfg.blw_corner_a),
+      .corner_b       (regbus.cfg.blw_corner_b),
+      .mu_gain_fast   (regbus.cfg.mu_blw_gain_fast),
+      .mu_gain_slow   (regbus.cfg.mu_blw_gain_slow),
+      .mu_trim        (regbus.cfg.mu_blw_trim),
       .term           (blw_term),
       .fast           (blw_fast),
-      .saturated      (blw_saturated)
+      .saturated      (blw_saturated),
+      .gain_read      (blw_gain),
+      .trim_read      (blw_trim)
   );
 
   // Track the offset as a running mean of the codes
@@ -202,6 +210,8 @@ module amq_fe
   assign regbus.pga_gain = pga_gain;
   assign regbus.run_flag = run_active;
   assign regbus.blw_fast = blw_fast;
+  assign regbus.blw_gain = blw_gain;
+  assign regbus.blw_trim = blw_trim;
   assign regbus.ev_agc_limit = agc_limit;
   assign regbus.sat_fe = {blw_saturated, sample_saturated};
 

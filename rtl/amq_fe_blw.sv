@@ -2,95 +2,256 @@
 
 module amq_fe_blw
   import amq_pkg::*;
-#(
-    localparam int BLW_FRAC = 28,  // s0.28 in full-scale units
-    localparam int BLW_W    = BLW_FRAC + 1,
-    localparam int TERM_W   = SAMPLE_W  // s2.9, the estimate rounded to the sample LSB
-) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      init,
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       init,
     // sequencer
-    input  state_e                    state,
-    input  logic                      strobe,
-    input  logic                      blw_run,
-    input  logic                      run_active,
+    input  state_e                     state,
+    input  logic                       strobe,
+    input  logic                       blw_run,
+    input  logic                       run_active,
     // decision broadcast
-    input  logic                      symbol_valid,
-    input  logic                      symbol_adapt_ok,
-    input  eq_t                       error,
+    input  logic                       symbol_valid,
+    input  logic                       symbol_adapt_ok,
+    input  symbol_t                    symbol,
+    input  eq_t                        error,
     // configuration
-    input  logic        [SHIFT_W-1:0] mu_fast,
-    input  logic        [SHIFT_W-1:0] mu_slow,
+    input  logic        [ SHIFT_W-1:0] corner_a,
+    input  logic        [ SHIFT_W-1:0] corner_b,
+    input  logic        [ SHIFT_W-1:0] mu_gain_fast,
+    input  logic        [ SHIFT_W-1:0] mu_gain_slow,
+    input  logic        [ SHIFT_W-1:0] mu_trim,
     // rounded estimate and status
-    output logic signed [ TERM_W-1:0] term,
-    output logic                      fast,
-    output logic                      saturated
+    output sample_t                    term,
+    output logic                       fast,
+    output logic                       saturated,
+    output logic        [BLW_READ_W-1:0] gain_read,
+    output logic        [BLW_READ_W-1:0] trim_read
 );
 
-  localparam int ALIGN = BLW_FRAC - EQ_FRAC;
-  localparam int SCALED_W = EQ_W + ALIGN + 1;
-  localparam int SUM_W = SCALED_W + 1;
-  localparam int TERM_SHIFT = BLW_FRAC - SAMPLE_FRAC;
+  localparam int GAIN_ALIGN = BLW_GAIN_FRAC - EQ_FRAC;
+  localparam int TRIM_ALIGN = BLW_TRIM_FRAC - EQ_FRAC;
+  localparam int GAIN_SCALED_W = EQ_W + GAIN_ALIGN + 1;
+  localparam int TRIM_SCALED_W = EQ_W + TRIM_ALIGN + 1;
+  localparam int GAIN_SUM_W = GAIN_SCALED_W + 1;
+  localparam int TRIM_SUM_W = TRIM_SCALED_W + 1;
 
-  localparam logic signed [BLW_W-1:0] BLW_MAX = {1'b0, {(BLW_W - 1) {1'b1}}};
-  localparam logic signed [BLW_W-1:0] BLW_MIN = {1'b1, {(BLW_W - 1) {1'b0}}};
+  // Product operands and the common unit 2^-21 of the estimate
+  localparam int GAIN_USED_FRAC = 11;
+  localparam int STATE_USED_FRAC = 10;
+  localparam int PRODUCT_FRAC = GAIN_USED_FRAC + STATE_USED_FRAC;
+  localparam int GAIN_USED_W = BLW_GAIN_W - (BLW_GAIN_FRAC - GAIN_USED_FRAC);
+  localparam int STATE_USED_W = BLW_STATE_W - (BLW_STATE_FRAC - STATE_USED_FRAC);
+  localparam int PRODUCT_W = GAIN_USED_W + STATE_USED_W;
+  localparam int TRIM_USED_W = BLW_TRIM_W - (BLW_TRIM_FRAC - PRODUCT_FRAC);
+  localparam int DIFFERENCE_W = PRODUCT_W + 1;
+  localparam int TERM_SHIFT = PRODUCT_FRAC - SAMPLE_FRAC;
 
-  // Pick the gear
-  logic acquisition;
-  logic used;
-  logic update;
-  logic [SHIFT_W-1:0] shift;
+  localparam logic signed [BLW_GAIN_W-1:0] GAIN_MAX = {1'b0, {(BLW_GAIN_W - 1) {1'b1}}};
+  localparam logic signed [BLW_GAIN_W-1:0] GAIN_MIN = {1'b1, {(BLW_GAIN_W - 1) {1'b0}}};
+  localparam logic signed [BLW_TRIM_W-1:0] TRIM_MAX = {1'b0, {(BLW_TRIM_W - 1) {1'b1}}};
+  localparam logic signed [BLW_TRIM_W-1:0] TRIM_MIN = {1'b1, {(BLW_TRIM_W - 1) {1'b0}}};
+  localparam sample_t TERM_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
+  localparam sample_t TERM_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
-  assign acquisition = (state == ST_BLIND) || (state == ST_TRAIN);
-  assign fast = blw_run && (acquisition || run_active);
-  assign used = symbol_valid && symbol_adapt_ok && blw_run;
-  assign update = used && (fast || strobe);
-  assign shift = fast ? mu_fast : mu_slow;
+  // Low-pass the decisions at the corner
+  logic signed [BLW_STATE_W-1:0] lowpass;
+  logic signed [BLW_STATE_W:0] lowpass_target;
+  logic signed [BLW_STATE_W:0] lowpass_gap;
+  logic signed [BLW_STATE_W:0] lowpass_shifted_a;
+  logic signed [BLW_STATE_W:0] lowpass_shifted_b;
+  logic signed [BLW_STATE_W:0] lowpass_term_a;
+  logic signed [BLW_STATE_W:0] lowpass_term_b;
+  logic signed [BLW_STATE_W-1:0] lowpass_next;
+  logic lowpass_move;
 
-  // Scale the error, isolated while no update is taken
-  logic signed [EQ_W-1:0] error_used;
-  logic signed [SCALED_W-1:0] error_scaled;
-  logic signed [SCALED_W-1:0] half_step;
-  logic signed [SCALED_W-1:0] step;
+  assign lowpass_move = symbol_valid && blw_run;
+  assign lowpass_target = (BLW_STATE_W + 1)'(symbol) <<< BLW_STATE_FRAC;
+  assign lowpass_gap = lowpass_target - (BLW_STATE_W + 1)'(lowpass);
+  assign lowpass_shifted_a = lowpass_gap >>> corner_a;
+  assign lowpass_shifted_b = lowpass_gap >>> corner_b;
+  assign lowpass_term_a = (corner_a == '0) ? '0 : lowpass_shifted_a;
+  assign lowpass_term_b = (corner_b == '0) ? '0 : lowpass_shifted_b;
 
-  assign error_used = update ? error : '0;
-  assign error_scaled = SCALED_W'(error_used) <<< ALIGN;
-
-  // Round the step to nearest. A floored step would let a large shift walk
-  // the estimate on the sign of the error alone.
-  assign half_step = (SCALED_W'(1) <<< shift) >>> 1;
-  assign step = (error_scaled + half_step) >>> shift;
-
-  // Accumulate with saturation
-  logic signed [BLW_W-1:0] estimate;
-  logic signed [SUM_W-1:0] sum;
-  logic sum_high;
-  logic sum_low;
-
-  assign sum = SUM_W'(estimate) + SUM_W'(step);
-  assign sum_high = sum > SUM_W'(BLW_MAX);
-  assign sum_low = sum < SUM_W'(BLW_MIN);
+  // With both shifts at 1 or more the state stays within one LSB of [-1, 1],
+  // far inside its range, so the sum needs no saturation.
+  assign lowpass_next = BLW_STATE_W'((BLW_STATE_W + 1)'(lowpass) + lowpass_term_a + lowpass_term_b);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || init) begin
-      estimate <= '0;
-    end else if (update) begin
-      if (sum_high) estimate <= BLW_MAX;
-      else if (sum_low) estimate <= BLW_MIN;
-      else estimate <= BLW_W'(sum);
+    if (!rst_n || init) lowpass <= '0;
+    else if (lowpass_move) lowpass <= lowpass_next;
+  end
+
+  // Pick the gear and take the error. The prediction and its gain wait for
+  // TRAIN, because a prediction from the wrong decisions of BLIND would feed
+  // back on those decisions.
+  logic acquisition;
+  logic predict;
+  logic take;
+  logic [SHIFT_W-1:0] gain_shift;
+
+  assign acquisition = (state == ST_BLIND) || (state == ST_TRAIN);
+  assign predict = (state == ST_TRAIN) || (state == ST_TRACK);
+  assign fast = blw_run && (acquisition || run_active);
+  assign take = symbol_valid && symbol_adapt_ok && blw_run && (fast || strobe);
+  assign gain_shift = fast ? mu_gain_fast : mu_gain_slow;
+
+  // Stage 1: capture the error, the gain shift and the sign of the state
+  logic take_q;
+  eq_t error_q;
+  logic [SHIFT_W-1:0] gain_shift_q;
+  logic [SHIFT_W-1:0] trim_shift_q;
+  logic lowpass_negative_q;
+  logic gain_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) take_q <= 1'b0;
+    else take_q <= take;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q <= '0;
+      gain_shift_q <= '0;
+      trim_shift_q <= '0;
+      lowpass_negative_q <= 1'b0;
+      gain_hold_q <= 1'b1;
+    end else if (take) begin
+      error_q <= error;
+      gain_shift_q <= gain_shift;
+      trim_shift_q <= mu_trim;
+      lowpass_negative_q <= lowpass[BLW_STATE_W-1];
+      gain_hold_q <= (lowpass == '0) || !predict;
+    end
+  end
+
+  // Stage 2: scale and round both steps to nearest, halves up. A floored step
+  // would let a large shift walk the trim on the sign of the error alone.
+  logic signed [GAIN_SCALED_W-1:0] gain_scaled;
+  logic signed [GAIN_SCALED_W-1:0] gain_half;
+  logic signed [GAIN_SCALED_W-1:0] gain_step;
+  logic signed [TRIM_SCALED_W-1:0] trim_scaled;
+  logic signed [TRIM_SCALED_W-1:0] trim_half;
+  logic signed [TRIM_SCALED_W-1:0] trim_step;
+
+  assign gain_scaled = GAIN_SCALED_W'(error_q) <<< GAIN_ALIGN;
+  assign gain_half = (GAIN_SCALED_W'(1) <<< gain_shift_q) >>> 1;
+  assign gain_step = (gain_scaled + gain_half) >>> gain_shift_q;
+  assign trim_scaled = TRIM_SCALED_W'(error_q) <<< TRIM_ALIGN;
+  assign trim_half = (TRIM_SCALED_W'(1) <<< trim_shift_q) >>> 1;
+  assign trim_step = (trim_scaled + trim_half) >>> trim_shift_q;
+
+  // Orient the gain step against the sign of the state
+  logic take_qq;
+  logic signed [GAIN_SCALED_W-1:0] gain_step_q;
+  logic signed [TRIM_SCALED_W-1:0] trim_step_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) take_qq <= 1'b0;
+    else take_qq <= take_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_step_q <= '0;
+      trim_step_q <= '0;
+    end else if (take_q) begin
+      if (gain_hold_q) gain_step_q <= '0;
+      else if (lowpass_negative_q) gain_step_q <= gain_step;
+      else gain_step_q <= -gain_step;
+      trim_step_q <= trim_step;
+    end
+  end
+
+  // Stage 3: accumulate with saturation, in the FFE engine's write cycle
+  logic blw_update;
+  logic signed [BLW_GAIN_W-1:0] gain;
+  logic signed [BLW_TRIM_W-1:0] trim;
+  logic signed [GAIN_SUM_W-1:0] gain_sum;
+  logic signed [TRIM_SUM_W-1:0] trim_sum;
+  logic gain_high;
+  logic gain_low;
+  logic trim_high;
+  logic trim_low;
+
+  assign blw_update = take_qq;
+  assign gain_sum = GAIN_SUM_W'(gain) + GAIN_SUM_W'(gain_step_q);
+  assign trim_sum = TRIM_SUM_W'(trim) + TRIM_SUM_W'(trim_step_q);
+  assign gain_high = gain_sum > GAIN_SUM_W'(GAIN_MAX);
+  assign gain_low = gain_sum < GAIN_SUM_W'(GAIN_MIN);
+  assign trim_high = trim_sum > TRIM_SUM_W'(TRIM_MAX);
+  assign trim_low = trim_sum < TRIM_SUM_W'(TRIM_MIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) gain <= BLW_GAIN_INIT;
+    else if (blw_update) begin
+      if (gain_high) gain <= GAIN_MAX;
+      else if (gain_low) gain <= GAIN_MIN;
+      else gain <= BLW_GAIN_W'(gain_sum);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) saturated <= 1'b0;
-    else saturated <= update && (sum_high || sum_low);
+    if (!rst_n || init) trim <= '0;
+    else if (blw_update) begin
+      if (trim_high) trim <= TRIM_MAX;
+      else if (trim_low) trim <= TRIM_MIN;
+      else trim <= BLW_TRIM_W'(trim_sum);
+    end
   end
 
-  // Round the estimate to the sample LSB
-  logic signed [TERM_W-1:0] term_whole;
+  assign gain_read = gain[BLW_GAIN_W-1-:BLW_READ_W];
+  assign trim_read = trim[BLW_TRIM_W-1-:BLW_READ_W];
 
-  assign term_whole = TERM_W'(estimate >>> TERM_SHIFT);
-  assign term = term_whole + TERM_W'(estimate[TERM_SHIFT-1]);
+  // Form the prediction and carry the trim beside it
+  logic signed [GAIN_USED_W-1:0] gain_used;
+  logic signed [STATE_USED_W-1:0] lowpass_used;
+  logic signed [PRODUCT_W-1:0] product;
+  logic signed [TRIM_USED_W-1:0] trim_used;
+
+  assign gain_used = predict ? gain[BLW_GAIN_W-1-:GAIN_USED_W] : '0;
+  assign lowpass_used = lowpass[BLW_STATE_W-1-:STATE_USED_W];
+  assign trim_used = trim[BLW_TRIM_W-1-:TRIM_USED_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      product <= '0;
+    end else begin
+      product <= PRODUCT_W'(gain_used) * PRODUCT_W'(lowpass_used);
+    end
+  end
+
+  logic signed [TRIM_USED_W-1:0] trim_used_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) trim_used_q <= '0;
+    else trim_used_q <= trim_used;
+  end
+
+  // Round the estimate to the sample LSB and saturate
+  logic signed [DIFFERENCE_W-1:0] difference;
+  logic signed [DIFFERENCE_W-1:0] rounded;
+  logic term_high;
+  logic term_low;
+
+  assign difference = DIFFERENCE_W'(trim_used_q) - DIFFERENCE_W'(product);
+  assign rounded = (difference + DIFFERENCE_W'(1 << (TERM_SHIFT - 1))) >>> TERM_SHIFT;
+  assign term_high = rounded > DIFFERENCE_W'(TERM_MAX);
+  assign term_low = rounded < DIFFERENCE_W'(TERM_MIN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) term <= '0;
+    else if (term_high) term <= TERM_MAX;
+    else if (term_low) term <= TERM_MIN;
+    else term <= SAMPLE_W'(rounded);
+  end
+
+  // Flag a clipped write or a clipped estimate
+  always_ff @(posedge clk) begin
+    if (!rst_n) saturated <= 1'b0;
+    else saturated <= (blw_update && (gain_high || gain_low || trim_high || trim_low)) ||
+        term_high || term_low;
+  end
 
 endmodule

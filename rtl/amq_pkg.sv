@@ -58,6 +58,16 @@ package amq_pkg;
   localparam int PI_RESET_CYCLES = 64;
   localparam int RESET_MIN_CYCLES = 65;
 
+  // Baseline wander estimator
+  localparam int BLW_STATE_W = 24;  // s1.22 low-pass of the decisions
+  localparam int BLW_STATE_FRAC = 22;
+  localparam int BLW_GAIN_W = 25;  // s2.22 full-scale units per decision level
+  localparam int BLW_GAIN_FRAC = 22;
+  localparam int BLW_TRIM_W = 29;  // s0.28
+  localparam int BLW_TRIM_FRAC = 28;
+  localparam int BLW_READ_W = 16;  // readback, top bits
+  localparam logic signed [BLW_GAIN_W-1:0] BLW_GAIN_INIT = BLW_GAIN_W'(1 << (BLW_GAIN_FRAC - 1));
+
   // Tone cells
   localparam int CELLS = 2;
   localparam int NCO_W = 24;  // 7.45 Hz per LSB at 125 MBd
@@ -187,6 +197,9 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_CFG = 12'h2E0;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_DET_THR = 12'h2E4;
   localparam logic [APB_ADDR_W-1:0] REG_ACQ_REST = 12'h2EC;
+  localparam logic [APB_ADDR_W-1:0] REG_BLW_CORNER = 12'h3A0;
+  localparam logic [APB_ADDR_W-1:0] REG_BLW_GAIN = 12'h3A4;
+  localparam logic [APB_ADDR_W-1:0] REG_BLW_TRIM = 12'h3A8;
 
   localparam logic [31:0] ID_VALUE = 32'h414D_5101;
 
@@ -234,8 +247,11 @@ package amq_pkg;
     logic [SHIFT_W-1:0] mu_dfe_track;
     logic [SHIFT_W-1:0] mu_level_acq;
     logic [SHIFT_W-1:0] mu_level_track;
-    logic [SHIFT_W-1:0] mu_blw_fast;
-    logic [SHIFT_W-1:0] mu_blw_slow;
+    logic [SHIFT_W-1:0] mu_blw_gain_fast;
+    logic [SHIFT_W-1:0] mu_blw_gain_slow;
+    logic [SHIFT_W-1:0] mu_blw_trim;
+    logic [SHIFT_W-1:0] blw_corner_a;
+    logic [SHIFT_W-1:0] blw_corner_b;
     logic [SHIFT_W-1:0] mu_w_pullin;
     logic [SHIFT_W-1:0] mu_w_track;
     logic [SHIFT_W-1:0] rfi_leak;
@@ -321,8 +337,11 @@ package amq_pkg;
       mu_dfe_track: 5'd13,
       mu_level_acq: 5'd9,
       mu_level_track: 5'd13,
-      mu_blw_fast: 5'd5,
-      mu_blw_slow: 5'd5,
+      mu_blw_gain_fast: 5'd8,
+      mu_blw_gain_slow: 5'd8,
+      mu_blw_trim: 5'd10,
+      blw_corner_a: 5'd8,  // 2^-8 + 2^-10 is 97 kHz, the nominal corner
+      blw_corner_b: 5'd10,
       mu_w_pullin: 5'd5,
       mu_w_track: 5'd8,
       rfi_leak: 5'd16,

@@ -28,6 +28,8 @@ interface amq_reg_if;
   logic [PGA_W-1:0] pga_gain;
   logic run_flag;
   logic blw_fast;
+  logic [BLW_READ_W-1:0] blw_gain;
+  logic [BLW_READ_W-1:0] blw_trim;
   logic ev_agc_limit;
 
   // equalizer
@@ -65,11 +67,11 @@ interface amq_reg_if;
       input state, input lock, input gear, input dec_valid, input cable_class, input live_mask,
       input tap_write_ok, input ev_lock_gained, input ev_lock_lost, input ev_signal_lost,
       input ev_retrain, input signal_detect, input pga_gain, input run_flag, input blw_fast,
-      input ev_agc_limit, input ffe_coef, input dfe_coef, input mse, input level, input pi_code,
-      input beta, input tr_hold, input tone_freq, input tone_weight_re, input tone_weight_im,
-      input tone_lock, input tone_busy, input tone_track, input ev_tone_acquired,
-      input ev_tone_lost, input acq_busy, input sat_fe, input sat_ffe, input sat_rfi,
-      input sat_dfe, input sat_tr, input sat_acq);
+      input blw_gain, input blw_trim, input ev_agc_limit, input ffe_coef, input dfe_coef,
+      input mse, input level, input pi_code, input beta, input tr_hold, input tone_freq,
+      input tone_weight_re, input tone_weight_im, input tone_lock, input tone_busy,
+      input tone_track, input ev_tone_acquired, input ev_tone_lost, input acq_busy, input sat_fe,
+      input sat_ffe, input sat_rfi, input sat_dfe, input sat_tr, input sat_acq);
 
   modport seq(
       input cfg, input restart, input ffe_coef, input dfe_coef, input mse, input level,
@@ -80,8 +82,8 @@ interface amq_reg_if;
 
   modport fe(
       input cfg,
-      output signal_detect, output pga_gain, output run_flag, output blw_fast, output ev_agc_limit,
-      output sat_fe);
+      output signal_detect, output pga_gain, output run_flag, output blw_fast, output blw_gain,
+      output blw_trim, output ev_agc_limit, output sat_fe);
 
   modport ffe(
       input cfg, input tap_write, input tap_index, input tap_data,

@@ -272,11 +272,13 @@ module amq_regs_map
       end
 
       REG_MU_BLW: begin
-        read_word[4:0] = config_q.mu_blw_fast;
-        read_word[12:8] = config_q.mu_blw_slow;
+        read_word[4:0] = config_q.mu_blw_gain_fast;
+        read_word[12:8] = config_q.mu_blw_gain_slow;
+        read_word[20:16] = config_q.mu_blw_trim;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
-        config_next.mu_blw_fast = write_word[4:0];
-        config_next.mu_blw_slow = write_word[12:8];
+        config_next.mu_blw_gain_fast = write_word[4:0];
+        config_next.mu_blw_gain_slow = write_word[12:8];
+        config_next.mu_blw_trim = write_word[20:16];
       end
 
       REG_MU_RFI: begin
@@ -567,6 +569,24 @@ module amq_regs_map
         read_word[15:0] = config_q.acq_rest;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);
         config_next.acq_rest = write_word[15:0];
+      end
+
+      REG_BLW_CORNER: begin
+        read_word[4:0] = config_q.blw_corner_a;
+        read_word[12:8] = config_q.blw_corner_b;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.blw_corner_a = write_word[4:0];
+        config_next.blw_corner_b = write_word[12:8];
+      end
+
+      REG_BLW_GAIN: begin
+        read_only = 1'b1;
+        read_word[BLW_READ_W-1:0] = regbus.blw_gain;
+      end
+
+      REG_BLW_TRIM: begin
+        read_only = 1'b1;
+        read_word[BLW_READ_W-1:0] = regbus.blw_trim;
       end
 
       default: begin

@@ -72,6 +72,9 @@
 #define AMQ_REG_ACQ_CFG                              0x2E0u
 #define AMQ_REG_ACQ_DET_THR                          0x2E4u
 #define AMQ_REG_ACQ_REST                             0x2ECu
+#define AMQ_REG_BLW_CORNER                           0x3A0u
+#define AMQ_REG_BLW_GAIN                             0x3A4u
+#define AMQ_REG_BLW_TRIM                             0x3A8u
 #define AMQ_REG_SHADOW_FFE(k)                        (0x0C0u + 4u * (unsigned)(k))
 #define AMQ_REG_SHADOW_DFE(k)                        (0x100u + 4u * ((unsigned)(k) - 1u))
 
@@ -319,11 +322,13 @@
 #define AMQ_MU_LEVEL_RESET                           0x00000D09u
 
 /* MU_BLW (RW) */
-#define AMQ_MU_BLW_FAST_SHIFT                        0u
-#define AMQ_MU_BLW_FAST_MASK                         0x0000001Fu
-#define AMQ_MU_BLW_SLOW_SHIFT                        8u
-#define AMQ_MU_BLW_SLOW_MASK                         0x00001F00u
-#define AMQ_MU_BLW_RESET                             0x00000505u
+#define AMQ_MU_BLW_GAIN_FAST_SHIFT                   0u
+#define AMQ_MU_BLW_GAIN_FAST_MASK                    0x0000001Fu
+#define AMQ_MU_BLW_GAIN_SLOW_SHIFT                   8u
+#define AMQ_MU_BLW_GAIN_SLOW_MASK                    0x00001F00u
+#define AMQ_MU_BLW_TRIM_SHIFT                        16u
+#define AMQ_MU_BLW_TRIM_MASK                         0x001F0000u
+#define AMQ_MU_BLW_RESET                             0x000A0808u
 
 /* MU_RFI (RW) */
 #define AMQ_MU_RFI_W_PULLIN_SHIFT                    0u
@@ -572,5 +577,22 @@
 #define AMQ_ACQ_REST_REST_SHIFT                      0u
 #define AMQ_ACQ_REST_REST_MASK                       0x0000FFFFu
 #define AMQ_ACQ_REST_RESET                           0x00000400u
+
+/* BLW_CORNER (RW) */
+#define AMQ_BLW_CORNER_SHIFT_A_SHIFT                 0u
+#define AMQ_BLW_CORNER_SHIFT_A_MASK                  0x0000001Fu
+#define AMQ_BLW_CORNER_SHIFT_B_SHIFT                 8u
+#define AMQ_BLW_CORNER_SHIFT_B_MASK                  0x00001F00u
+#define AMQ_BLW_CORNER_RESET                         0x00000A08u
+
+/* BLW_GAIN (RO) */
+#define AMQ_BLW_GAIN_GAIN_SHIFT                      0u
+#define AMQ_BLW_GAIN_GAIN_MASK                       0x0000FFFFu
+#define AMQ_BLW_GAIN_RESET                           0x00001000u
+
+/* BLW_TRIM (RO) */
+#define AMQ_BLW_TRIM_TRIM_SHIFT                      0u
+#define AMQ_BLW_TRIM_TRIM_MASK                       0x0000FFFFu
+#define AMQ_BLW_TRIM_RESET                           0x00000000u
 
 #endif

@@ -4,8 +4,7 @@ module amq_fe_checker
   import amq_pkg::*;
 #(
     parameter int OFFSET_W = 32,
-    parameter int GAIN_W   = 12,
-    parameter int BLW_W    = 29
+    parameter int GAIN_W   = 12
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -21,6 +20,8 @@ module amq_fe_checker
     // decision broadcast
     input logic                  dec_valid,
     input logic                  dec_adapt_ok,
+    input logic   [ SHIFT_W-1:0] corner_a,
+    input logic   [ SHIFT_W-1:0] corner_b,
     // front-end outputs
     input logic   [   PGA_W-1:0] pga_gain,
     input logic                  agc_step,
@@ -39,7 +40,10 @@ module amq_fe_checker
     input logic                  gain_unity,
     input logic   [   PGA_W-1:0] lock_code,
     input logic                  track_on,
-    input logic   [   BLW_W-1:0] blw_estimate,
+    input logic   [BLW_STATE_W-1:0] blw_lowpass,
+    input logic   [BLW_GAIN_W-1:0] blw_gain,
+    input logic   [BLW_TRIM_W-1:0] blw_trim,
+    input logic                  blw_update,
     input logic                  run_flag,
     input logic   [        15:0] holdoff_count
 );
@@ -137,21 +141,56 @@ module amq_fe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       blw_fast == (blw_run && ((state == ST_BLIND) || (state == ST_TRAIN) || run_active)));
 
-  // Estimate moves only on a used symbol in its gear, and init clears it
-  logic [BLW_W-1:0] previous_blw;
-  logic previous_blw_update;
+  // Gain and trim write two cycles after a used symbol of their gear
+  logic blw_take;
+  logic [1:0] blw_take_delayed;
+
+  assign blw_take = dec_valid && dec_adapt_ok && blw_run && (blw_fast || strobe);
 
   always_ff @(posedge clk) begin
-    previous_blw <= blw_estimate;
-    previous_blw_update <= init || (dec_valid && dec_adapt_ok && blw_run && (blw_fast || strobe));
+    if (init) blw_take_delayed <= '0;
+    else blw_take_delayed <= {blw_take_delayed[0], blw_take};
   end
 
-  a_blw_only_on_update :
+  a_blw_write_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !previous_blw_update |-> (blw_estimate == previous_blw));
+      !init && !$past(init) |-> (blw_update == blw_take_delayed[1]));
+
+  // Gain and trim move only on their enable, the low-pass only on a valid symbol
+  logic [BLW_STATE_W-1:0] previous_lowpass;
+  logic [BLW_GAIN_W-1:0] previous_blw_gain;
+  logic [BLW_TRIM_W-1:0] previous_trim;
+  logic previous_blw_update;
+  logic previous_lowpass_move;
+
+  always_ff @(posedge clk) begin
+    previous_lowpass <= blw_lowpass;
+    previous_blw_gain <= blw_gain;
+    previous_trim <= blw_trim;
+    previous_blw_update <= blw_update;
+    previous_lowpass_move <= dec_valid && blw_run;
+  end
+
+  a_blw_coefficients_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !previous_init && !previous_blw_update |->
+      (blw_gain == previous_blw_gain) && (blw_trim == previous_trim));
+
+  a_blw_lowpass_on_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !previous_init && !previous_lowpass_move |-> (blw_lowpass == previous_lowpass));
 
   a_blw_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) previous_init |-> (blw_estimate == '0));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      previous_init |-> (blw_lowpass == '0) && (blw_gain == BLW_GAIN_INIT) && (blw_trim == '0));
+
+  // Low-pass state stays within one LSB of [-1, 1] while both shifts are set
+  localparam logic signed [BLW_STATE_W-1:0] LOWPASS_ONE = BLW_STATE_W'(1 << BLW_STATE_FRAC);
+
+  a_blw_lowpass_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (corner_a != '0) && (corner_b != '0) |->
+      ($signed(blw_lowpass) <= LOWPASS_ONE) && ($signed(blw_lowpass) >= -LOWPASS_ONE - 1));
 
   // Run activity is the flag or the hold-off, and the hold-off counts down by one
   a_run_active :
@@ -193,6 +232,8 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .run_holdoff         (regbus.cfg.run_holdoff),
     .dec_valid           (dec.valid),
     .dec_adapt_ok        (dec.adapt_ok),
+    .corner_a            (regbus.cfg.blw_corner_a),
+    .corner_b            (regbus.cfg.blw_corner_b),
     .pga_gain            (pga_gain),
     .agc_step            (agc_step),
     .agc_limit           (agc_limit),
@@ -209,7 +250,10 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .gain_unity          (gain_unity),
     .lock_code           (u_agc.lock_code),
     .track_on            (u_agc.track_on),
-    .blw_estimate        (u_blw.estimate),
+    .blw_lowpass         (u_blw.lowpass),
+    .blw_gain            (u_blw.gain),
+    .blw_trim            (u_blw.trim),
+    .blw_update          (u_blw.blw_update),
     .run_flag            (u_run.run_flag),
     .holdoff_count       (u_run.holdoff_count)
 );

@@ -117,7 +117,7 @@ package amq_reg_model_pkg;
       define("MU_FFE", REG_MU_FFE, ACCESS_RW, 32'h0000_1F1F, 32'h0000_0D09);
       define("MU_DFE", REG_MU_DFE, ACCESS_RW, 32'h0000_1F1F, 32'h0000_0D09);
       define("MU_LEVEL", REG_MU_LEVEL, ACCESS_RW, 32'h0000_1F1F, 32'h0000_0D09);
-      define("MU_BLW", REG_MU_BLW, ACCESS_RW, 32'h0000_1F1F, 32'h0000_0505);
+      define("MU_BLW", REG_MU_BLW, ACCESS_RW, 32'h001F_1F1F, 32'h000A_0808);
       define("MU_RFI", REG_MU_RFI, ACCESS_RW, 32'h001F_1F1F, 32'h0010_0805);
       define("TR_GAIN", REG_TR_GAIN, ACCESS_RW, 32'h1F1F_1F1F, 32'h1309_0E06);
       define("RFI_PLL", REG_RFI_PLL, ACCESS_RW, 32'h1F1F_1F1F, 32'h140C_110A);
@@ -154,6 +154,9 @@ package amq_reg_model_pkg;
       define("ERASE_CFG", REG_ERASE_CFG, ACCESS_RW, 32'h0000_FF0F, 32'h0000_0806);
       define("RUN_CFG", REG_RUN_CFG, ACCESS_RW, 32'h0000_0FFF, 32'h0000_03E0);
       define("RUN_HOLDOFF", REG_RUN_HOLDOFF, ACCESS_RW, 32'h0000_FFFF, 32'd1024);
+      define("BLW_CORNER", REG_BLW_CORNER, ACCESS_RW, 32'h0000_1F1F, 32'h0000_0A08);
+      define("BLW_GAIN", REG_BLW_GAIN, ACCESS_RO, 32'h0000_FFFF, 32'h0000_1000, 1, 1);
+      define("BLW_TRIM", REG_BLW_TRIM, ACCESS_RO, 32'h0000_FFFF, 0, 1, 1);
 
       // Tone cells and acquisition
       define("RFI_DET_THR", REG_RFI_DET_THR, ACCESS_RW, 32'h0000_FFFF, 32'd32);

@@ -105,7 +105,7 @@ static const struct header_register registers[] = {
      AMQ_MU_LEVEL_ACQ_MASK | AMQ_MU_LEVEL_TRACK_MASK,
      1, AMQ_MU_LEVEL_RESET},
     {"MU_BLW", AMQ_REG_MU_BLW,
-     AMQ_MU_BLW_FAST_MASK | AMQ_MU_BLW_SLOW_MASK,
+     AMQ_MU_BLW_GAIN_FAST_MASK | AMQ_MU_BLW_GAIN_SLOW_MASK | AMQ_MU_BLW_TRIM_MASK,
      1, AMQ_MU_BLW_RESET},
     {"MU_RFI", AMQ_REG_MU_RFI,
      AMQ_MU_RFI_W_PULLIN_MASK | AMQ_MU_RFI_W_TRACK_MASK | AMQ_MU_RFI_LEAK_MASK,
@@ -236,6 +236,15 @@ static const struct header_register registers[] = {
     {"ACQ_REST", AMQ_REG_ACQ_REST,
      AMQ_ACQ_REST_REST_MASK,
      1, AMQ_ACQ_REST_RESET},
+    {"BLW_CORNER", AMQ_REG_BLW_CORNER,
+     AMQ_BLW_CORNER_SHIFT_A_MASK | AMQ_BLW_CORNER_SHIFT_B_MASK,
+     1, AMQ_BLW_CORNER_RESET},
+    {"BLW_GAIN", AMQ_REG_BLW_GAIN,
+     AMQ_BLW_GAIN_GAIN_MASK,
+     1, AMQ_BLW_GAIN_RESET},
+    {"BLW_TRIM", AMQ_REG_BLW_TRIM,
+     AMQ_BLW_TRIM_TRIM_MASK,
+     1, AMQ_BLW_TRIM_RESET},
 };
 
 /* Keep C linkage when the simulator builds this file as C++ */
