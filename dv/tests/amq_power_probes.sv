@@ -69,7 +69,7 @@ bind amq_eq amq_power_probe u_power_probe (
     .ffe_update  (u_ffe.coef_update),
     .dfe_update  (u_dfe.u_coef.tap_update),
     .level_update(u_dfe.u_coef.level_update),
-    .blw_update  (u_fe.u_blw.update),
+    .blw_update  (u_fe.u_blw.blw_update),
     .prune_pass  (u_seq.prune_pass),
     .check_end   (u_seq.u_prune.check_end),
     .check_fail  (u_seq.u_prune.check_fail),

@@ -1142,6 +1142,7 @@ package amq_tests_tone_pkg;
       longint run_start;
       start("10m", 0.0, ready, 200.0e3);
       if (!ready) return;
+      write_ok(env, REG_BLW_CORNER, 32'h0000_0907);
       void'(key(amplitude, 0.7e6, DRIFT_SPEC));
       measure_deadline();
       expect_link_held();
