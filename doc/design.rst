@@ -116,13 +116,14 @@ Offset and baseline wander
     prediction from them would push the slicer further the same way. The
     low-pass is a filter state that moves on every symbol, while the gain and
     trim registers share one enable, ``blw_update``, which in the slow gear is
-    high in the same cycle as the FFE engine's write of the same strobe. A long
-    run of one level switches the gain and trim to the fast gear and freezes
-    the other equalizer loops, so that what the prediction misses goes into the
-    estimator alone. The corner register must match the transformer. At a
-    corner twice the programmed one the gain absorbs the difference during a
-    long run and the tone cells lose 10 dB or more of their suppression across
-    the run.
+    high in the same cycle as the FFE engine's write of the same strobe. The
+    fast gear runs in BLIND and TRAIN only, and in TRACK the gain and trim
+    update on the strobe alone, runs included, because the prediction follows
+    a run by itself. A long run of one level freezes the other equalizer
+    loops. The corner register must match the transformer. At a
+    corner twice the programmed one the prediction misses part of a long
+    run's wander, and the tone cells lose 10 dB or more of their suppression
+    across the run.
 
 Timing recovery
     The Mueller-Müller detector works on the conditioned samples before the

@@ -321,7 +321,8 @@ Gain and trim
     neither erased nor guarded, and the estimator runs. In its fast gear it
     updates g and t on every used symbol, and in its slow gear only on used
     symbols that carry the update strobe. The fast gear applies in BLIND and
-    TRAIN, and in TRACK while a run is reported. ``STATUS.BLW_FAST`` shows the
+    TRAIN, and the slow gear in TRACK, runs included, so that in TRACK every
+    gain and trim write belongs to a strobe. ``STATUS.BLW_FAST`` shows the
     fast gear. With e the error in units of 2^-10 taken in the cycle T of the
     broadcast, and s the filter state held in cycle T,
 
@@ -337,7 +338,8 @@ Gain and trim
     and a clipped write sets ``SAT_FLAGS`` bit 7. The correlation uses
     the sign of s, so that g converges on ordinary data in TRAIN and early
     TRACK, where \|s\| is a few hundredths, and moves no faster than the gain
-    step during a long run, where \|s\| approaches 1.
+    step during a long run, where \|s\| approaches 1. The prediction follows a
+    run by itself, so a run needs no faster gear.
 
 Estimate
     In every cycle j the estimator forms p = floor(g / 2^11) · floor(s / 2^12)
@@ -358,11 +360,12 @@ is (2^-MU_G · \|s\| + 2^-``MU_BLW.TRIM``) · G_FFE, where G_FFE is the FFE's DC
 gain, the sum of its coefficients. The presets have G_FFE between 1.29 (100 m)
 and 1.72 (10 m). From an update to the first error that it changes takes
 about 17 cycles, so the loops are stable while that loop gain stays below
-0.07. With the reset steps that holds for G_FFE up to 14. The bandwidth of the gain loop in a long
-run, where \|s\| is close to 1, is 2^-MU_G · G_FFE · 125 MHz / 2π (134 kHz at
-10 m with the reset steps), and the trim loop's is
-2^-``MU_BLW.TRIM`` · G_FFE · 125 MHz / 2π (33 kHz). Both stay well below the
-lowest tone that a cell takes (0.5 MHz). The gain g settles at the DC gain
+0.07. With the reset steps that holds for G_FFE up to 14. In the fast gear the bandwidth of the
+gain loop during a long run, where \|s\| is close to 1, is
+2^-MU_G · G_FFE · 125 MHz / 2π (134 kHz at 10 m with the reset steps), and the
+trim loop's is 2^-``MU_BLW.TRIM`` · G_FFE · 125 MHz / 2π (33 kHz). In the slow
+gear both are smaller by ``DECIM.DECIM``. Both stay well below the lowest tone
+that a cell takes (0.5 MHz). The gain g settles at the DC gain
 from the line to the sample, about the PGA gain in linear units on the
 testbench's cable models.
 
@@ -381,8 +384,8 @@ leaves \|r\| > ``RUN_CFG.THRESHOLD``/256, for as long as that holds. After the
 flag drops, the run is reported for exactly ``RUN_HOLDOFF`` more cycles (the
 value when the flag rose).
 ``STATUS.RUN_FLAG`` shows the reported run. While a run is reported, FFE, DFE
-and level updates are frozen, timing recovery ignores its detector, and the
-BLW estimator runs in its fast gear.
+and level updates are frozen and timing recovery ignores its detector. The BLW
+estimator keeps its gear.
 
 Power policy
 ------------

@@ -68,7 +68,6 @@ module amq_fe
       .state          (ctrl.state),
       .strobe         (ctrl.strobe),
       .blw_run        (ctrl.blw_run),
-      .run_active     (run_active),
       .symbol_valid   (dec.valid),
       .symbol_adapt_ok(dec.adapt_ok),
       .symbol         (dec.symbol),

@@ -10,7 +10,6 @@ module amq_fe_blw
     input  state_e                     state,
     input  logic                       strobe,
     input  logic                       blw_run,
-    input  logic                       run_active,
     // decision broadcast
     input  logic                       symbol_valid,
     input  logic                       symbol_adapt_ok,
@@ -93,7 +92,7 @@ module amq_fe_blw
 
   assign acquisition = (state == ST_BLIND) || (state == ST_TRAIN);
   assign predict = (state == ST_TRAIN) || (state == ST_TRACK);
-  assign fast = blw_run && (acquisition || run_active);
+  assign fast = blw_run && acquisition;
   assign take = symbol_valid && symbol_adapt_ok && blw_run && (fast || strobe);
   assign gain_shift = fast ? mu_gain_fast : mu_gain_slow;
 

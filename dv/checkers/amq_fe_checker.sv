@@ -136,10 +136,10 @@ module amq_fe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       (gain_factor >= GAIN_LOWEST) && (gain_factor <= GAIN_HIGHEST));
 
-  // Fast BLW gear in acquisition and through a run, only while the estimator runs
+  // Fast BLW gear in acquisition only, while the estimator runs
   a_blw_gear :
   assert property (@(posedge clk) disable iff (!rst_n)
-      blw_fast == (blw_run && ((state == ST_BLIND) || (state == ST_TRAIN) || run_active)));
+      blw_fast == (blw_run && ((state == ST_BLIND) || (state == ST_TRAIN))));
 
   // Gain and trim write two cycles after a used symbol of their gear
   logic blw_take;
