@@ -508,6 +508,7 @@ package amq_tests_loops_pkg;
                ));
       link_up(env, watch, length, PPM, WORST_CORNER_HZ, locked);
       if (!locked) return;
+      write_ok(env, REG_BLW_CORNER, 32'h0000_0907);
       read_ok(env, REG_SETTLE_DWELL, settle);
 
       // Run at +1 while every symbol carries an update. The timing loop's frequency register
@@ -542,7 +543,7 @@ package amq_tests_loops_pkg;
       real ramp;
       real walk_estimate;
       real lead_ramp;
-      bit fast_seen = 1;
+      bit fast_seen = 0;
       taps_t early;
       taps_t late;
       int captures = 0;
@@ -581,7 +582,7 @@ package amq_tests_loops_pkg;
       while (env.cycle() - run_start < longint'(3 * LONGEST_RUN) + longint'(RUN_TAIL_SYMBOLS)) begin
         read_ok(env, REG_STATUS, status);
         if (status[STATUS_RUN_FLAG] && flag_rise < 0) flag_rise = env.apb.setup_cycle + 1;
-        if (status[STATUS_RUN_FLAG] && !status[STATUS_BLW_FAST]) fast_seen = 0;
+        if (status[STATUS_RUN_FLAG] && status[STATUS_BLW_FAST]) fast_seen = 1;
         if (status[STATUS_RUN_FLAG] && captures == 2) late_confirmed = 1;
         if (flag_rise >= 0 && !status[STATUS_RUN_FLAG]) begin
           flag_drop = env.apb.setup_cycle + 1;
@@ -608,7 +609,7 @@ package amq_tests_loops_pkg;
                flag_drop - run_start
                ));
       if (flag_drop < 0) env.error($sformatf("%s: RUN_FLAG did not drop", tag));
-      if (!fast_seen) env.error($sformatf("%s: BLW not in its fast gear during the run", tag));
+      if (fast_seen) env.error($sformatf("%s: BLW in its fast gear during a run in TRACK", tag));
       if (flag_rise - run_start > 64)
         env.error($sformatf("%s: RUN_FLAG rose %0d symbols into the run", tag, flag_rise - run_start
                   ));
