@@ -112,3 +112,24 @@ is in the known-issues list of the README.
      - Lock hysteresis reports lock for a fading tone below the detection threshold.
      - A retention flag keeps the cell on the tone, and lock is reported only while \|w\|² is at or above the detection threshold.
      - ``top/tone_lock_invariant``, the tone cell proof of ``make formal``
+
+Second round
+------------
+
+The plan was changed after the first measurements, and a second reading of
+the changed parts added the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 35 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R18
+     - high
+     - At the 200 kHz transformer corner an error-driven BLW loop needs about 800 kHz of bandwidth to hold a long run's wander away from the slicer threshold, and at that bandwidth it takes in a tone near 0.7 MHz, so the cells lock near DC where no tone is.
+     - The wander is predicted from the decisions through a first-order low-pass at the programmed corner, times an adaptive gain, plus an adaptive trim. Both adapt far below the tone band, the prediction starts in TRAIN, and in TRACK the gain and trim update on the strobe only, runs included.
+     - ``top/tone_near_dc``, ``top/loops_long_run_10m``, ``top/loops_long_run_100m``, ``top/blw_bound``

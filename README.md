@@ -61,7 +61,8 @@ The test command of the continuous integration is `make ci`. It needs Python
   state, gear, pruning state and tone cell state.
 - Front end with offset removal, AGC with window, dead bands and clip limit,
   signal detect referred to the line, gain compensation of every AGC step after
-  lock, and a two-gear baseline-wander estimator with a long-run detector.
+  lock, a baseline-wander predictor from the decisions with an adaptive gain
+  and trim, and a long-run detector.
 - 16-tap transposed FFE with 14-bit coefficients, per-tap power-down with
   operand isolation, preset load per cable class, and one time-shared LMS
   engine with squash of updates in flight.
@@ -109,7 +110,7 @@ not fail `make ci`, and below.
 | `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 18 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
 | `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. On 100 m, BLIND acquisition is marginal on other seeds too (4,900 to 43,000 symbols): during phase slips the frequency register drifts to the wrong sign. A stronger proportional step in the acquisition gear helps but fixes no seed set completely, so the reset gains are unchanged. |
 | `top/tone_target_100m_s2` | Interference target missed on one 100 m seed (22.5 and 21.5 dB): a prune pass during the cancellation costs about 12 dB for 8,000 symbols. |
-| `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
+| `top/tone_cable_swap` | On its committed seed the acquisition scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error over the band on 100 m, and a cell reports lock after the retrain. Both faults also show on other seeds with the earlier front end (3 of 8 seeds failed there, 2 of 8 now). |
 | `top/tone_removed` | A tone removed while its cell is in pull-in: the cell reports lock later at a weight power just above the detection threshold with no tone present. |
 | `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
 | `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
