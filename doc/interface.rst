@@ -331,7 +331,10 @@ Gain and trim
         t = sat(t + round(e · 2^(18 - ``MU_BLW.TRIM``)))    in units of 2^-28
 
     where MU_G is ``MU_BLW.GAIN_FAST`` or ``MU_BLW.GAIN_SLOW`` for the gear in
-    T and sgn(0) = 0. In BLIND the gain step is 0, so g holds while t adapts.
+    T and sgn(0) = 0. The gain step is 0 in BLIND and when 4 · \|e\| is at
+    least the level A of the broadcast, because such a decision is likely
+    wrong and the low-pass of wrong decisions correlates with their errors. t
+    takes every used symbol.
     round() goes to the nearest integer, halves up, and sat() limits g to
     [-4, 4 - 2^-22] and t to [-1, 1 - 2^-28]. Both writes land at the end of
     cycle T + 2, the same cycle as the FFE engine's write of the same strobe,

@@ -72,6 +72,7 @@ module amq_fe
       .symbol_adapt_ok(dec.adapt_ok),
       .symbol         (dec.symbol),
       .error          (dec.error),
+      .level          (dec.level),
       .corner_a       (regbus.cfg.blw_corner_a),
       .corner_b       (regbus.cfg.blw_corner_b),
       .mu_gain_fast   (regbus.cfg.mu_blw_gain_fast),

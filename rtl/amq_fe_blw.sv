@@ -15,6 +15,7 @@ module amq_fe_blw
     input  logic                       symbol_adapt_ok,
     input  symbol_t                    symbol,
     input  eq_t                        error,
+    input  level_t                     level,
     // configuration
     input  logic        [ SHIFT_W-1:0] corner_a,
     input  logic        [ SHIFT_W-1:0] corner_b,
@@ -96,6 +97,14 @@ module amq_fe_blw
   assign take = symbol_valid && symbol_adapt_ok && blw_run && (fast || strobe);
   assign gain_shift = fast ? mu_gain_fast : mu_gain_slow;
 
+  // Leave the gain alone on a large error, because its decision is likely
+  // wrong, and the low-pass of wrong decisions correlates with their errors.
+  logic [EQ_W-1:0] error_magnitude;
+  logic error_large;
+
+  assign error_magnitude = error[EQ_W-1] ? EQ_W'(-error) : EQ_W'(error);
+  assign error_large = ({2'b00, error_magnitude} << 2) >= (EQ_W + 2)'(level);
+
   // Stage 1: capture the error, the gain shift and the sign of the state
   logic take_q;
   eq_t error_q;
@@ -121,7 +130,7 @@ module amq_fe_blw
       gain_shift_q <= gain_shift;
       trim_shift_q <= mu_trim;
       lowpass_negative_q <= lowpass[BLW_STATE_W-1];
-      gain_hold_q <= (lowpass == '0) || !predict;
+      gain_hold_q <= (lowpass == '0) || !predict || error_large;
     end
   end
 
