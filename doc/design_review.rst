@@ -170,3 +170,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - The floor is a mean over bins that includes the tones, so two -6 dB tones stand at most 11.8 dB above it, while the error of a 1.5 dB far-end amplitude step has the MLT-3 spectrum and exceeds that in one bin in about 44 % of scans. No floor ratio admits the tones and rejects the step.
      - The peak is taken on the raw powers and compared whitened, by a constant table of the inverse MLT-3 spectrum capped at unity gain, with the mean of the other bins less the peak's two neighbours, and it must stand 6 dB over the lower of the bins two away. A scan in which e(n) · a(n) or e(n) · a(n - 1) has one sign on most symbols is void, because its error follows the decisions.
      - ``top/loops_amplitude_step``, ``top/tone_target_10m``, ``top/tone_target_100m``
+   * - R18
+     - high
+     - At the 200 kHz transformer corner an error-driven BLW loop needs about 800 kHz of bandwidth to hold a long run's wander away from the slicer threshold, and at that bandwidth it takes in a tone near 0.7 MHz, so the cells lock near DC where no tone is.
+     - The wander is predicted from the decisions through a first-order low-pass at the programmed corner, times an adaptive gain, plus an adaptive trim. Both adapt far below the tone band, the prediction starts in TRAIN, and in TRACK the gain and trim update on the strobe only, runs included.
+     - ``top/tone_near_dc``, ``top/loops_long_run_10m``, ``top/loops_long_run_100m``, ``top/blw_bound``

@@ -73,7 +73,7 @@ bind amq_eq amq_power_probe u_power_probe (
     .ffe_update  (u_ffe.coef_update),
     .dfe_update  (u_dfe.u_coef.tap_update),
     .level_update(u_dfe.u_coef.level_update),
-    .blw_update  (u_fe.u_blw.update),
+    .blw_update  (u_fe.u_blw.blw_update),
     .weight_update({
       u_rfi.g_cell[1].u_cell.gradient_valid && u_rfi.g_cell[1].u_cell.running,
       u_rfi.g_cell[0].u_cell.gradient_valid && u_rfi.g_cell[0].u_cell.running

@@ -63,7 +63,8 @@ also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
   state, gear, pruning state and tone cell state.
 - Front end with offset removal, AGC with window, dead bands and clip limit,
   signal detect referred to the line, gain compensation of every AGC step after
-  lock, and a two-gear baseline-wander estimator with a long-run detector.
+  lock, a baseline-wander predictor from the decisions with an adaptive gain
+  and trim, and a long-run detector.
 - 16-tap transposed FFE with 14-bit coefficients, per-tap power-down with
   operand isolation, preset load per cable class, and one time-shared LMS
   engine with squash of updates in flight.
@@ -177,8 +178,8 @@ not fail `make ci`, and below.
 | `top/loops_dead_cable_tones` | The test still bounds signal loss by two activity windows (4,117 symbols). The specification now holds bad windows for `LOSS_DWELL`, so signal loss comes at 83,054 symbols against the specified bound of 83,984. |
 | MSE after the prune policy on 10 m | The policy measures its reference and its checks at decimation 1. Once the decimation applies, the slow BLW gear updates one symbol in 16 and follows the transformer droop less closely, so the 10 m MSE is 2 to 4 dB worse than during the policy (about 0.5 dB on 100 m), with no tap pruned as well as with the policy's taps. A failed step's restore brings the MSE back to within the guard at the end of the policy, but not against the decimated MSE afterwards. |
 | Update rate counted by cycle | The FFE, DFE and level writes of a strobe land in one cycle. The slow BLW write still lands two cycles earlier, and the fast BLW gear runs during reported runs in TRACK, so the cycles with any coefficient enable come to 0.113 to 0.119 per cycle on 10 m. |
-| `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner reaches 26.8 dB at 40,000 symbols but only 20.9 dB across a 1,024-symbol run. Until the tone is cancelled it keeps the long-run flag raised, so pull-ins wait with a zero weight and time out, and the baseline-wander loop absorbs part of the tone. No cell locks where no tone is. |
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for up to 8,192 symbols (`RFI_FREEZE`), and 69 decisions are wrong. |
+| `top/tone_cable_swap` | On its committed seed the acquisition scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and a cell later reports lock after the retrain. Six of eight other seeds pass. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
