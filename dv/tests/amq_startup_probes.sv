@@ -1,6 +1,6 @@
-// Startup test probe
+// Monitor probe
 
-// Probe of the decision broadcast
+// Probe of the decision broadcast for the test library's monitor
 module amq_startup_probe
   import amq_pkg::*;
 (
@@ -11,8 +11,7 @@ module amq_startup_probe
 );
 
   always @(posedge clk)
-    amq_tests_startup_pkg::amq_startup_tests::broadcast_take(
-        valid, slicer_in, level);
+    amq_test_lib_pkg::broadcast_take(valid, slicer_in, level);
 
 endmodule
 

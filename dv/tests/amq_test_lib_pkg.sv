@@ -44,20 +44,118 @@ package amq_test_lib_pkg;
   localparam logic [31:0] CTRL_BLW_EN = 32'h0000_0040;
   localparam logic [31:0] CTRL_RESET_VALUE = 32'h0000_01F9;
 
-  // Per-cycle hookup of the model, the scoreboard and the port statistics
+  // Run lengths of the monitor's records, in cycles
+  localparam int RING_SIZE = 65_536;
+  localparam longint RING_MASK = longint'(RING_SIZE) - 1;
+
+  // Slicer error statistics against truth, at the broadcast latency and one cycle either side
+  class slicer_stats;
+    longint count;
+    real error_sum[3];
+    real product_sum;
+    real symbol_sum;
+    real input_sum;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      count = 0;
+      foreach (error_sum[k]) error_sum[k] = 0.0;
+      product_sum = 0.0;
+      symbol_sum  = 0.0;
+      input_sum   = 0.0;
+    endfunction
+
+    function void add(real slicer_in, real level, int symbols[3]);
+      foreach (symbols[k]) begin
+        real error = slicer_in - level * real'(symbols[k]);
+        error_sum[k] += error * error / (level * level);
+      end
+      product_sum += slicer_in * real'(symbols[1]);
+      symbol_sum += real'(symbols[1] * symbols[1]);
+      input_sum += slicer_in * slicer_in;
+      count++;
+    endfunction
+
+    // Normalized MSE with the design's level, k = 0, 1, 2 for latency -1, 0, +1
+    function real mse_db(int k = 1);
+      return count > 0 ? to_db(error_sum[k] / real'(count)) : 0.0;
+    endfunction
+
+    // Normalized MSE with the level that fits the window best
+    function real fitted_db();
+      real gain;
+      if (count == 0 || symbol_sum == 0.0) return 0.0;
+      gain = product_sum / symbol_sum;
+      return to_db((input_sum - gain * product_sum) / real'(count) / (gain * gain));
+    endfunction
+  endclass
+
+  // Check of one cycle that a test adds to the monitor
+  virtual class amq_cycle_check;
+    pure virtual function void step(longint cycle);
+  endclass
+
+  // Monitor that takes the slicer broadcast
+  typedef class amq_monitor;
+  amq_monitor current_monitor;
+
+  // Per-cycle watch of the ports: model, scoreboard, edges, PI, MSE and the slicer broadcast
   class amq_monitor;
     amq_env env;
     amq_rx_model model;
     amq_scoreboard board;
+    slicer_stats slicer;
+    amq_cycle_check checks[$];
     bit feeding;
 
-    // Phase interpolator statistics
-    bit pi_tracking;
+    // Decision errors at the specified latency, by decision port cycle
+    bit keep_errors;
+    longint error_cycles[$];
+    real error_times[$];
+
+    // Edges of lock, irq and dec_valid, and the MSE port at the lock edge
+    bit lock_now;
+    longint lock_rise;
+    longint lock_fall;
+    int lock_rises;
+    int lock_falls;
+    int lock_mse;
+    bit irq_now;
+    longint irq_rise;
+    bit valid_now;
+    longint valid_rise;
+    int valid_rises;
+    longint valid_fall;
+
+    // Valid decisions of +1 or -1, and slicer outputs of +1 or -1 out of reset
+    longint outer_decisions;
+    longint outer_symbols;
+
+    // Gain code changes
+    int pga_now;
+    longint pga_change;
+    int pga_changes;
+
+    // Unwrapped PI position by cycle
+    bit pi_known;
     int pi_last;
+    longint pi_now;
+    longint pi_ring[RING_SIZE];
+
+    // PI movement and sampling phase over a check
+    bit pi_tracking;
+    longint pi_base;
     longint pi_net;
     longint pi_symbols;
     real phase_low;
     real phase_high;
+
+    // Truth matches at L-1, L and L+1 while dec_valid is low, and the MSE port, by cycle
+    byte match_ring[RING_SIZE];
+    int mse_ring[RING_SIZE];
 
     // MSE port against the model's estimate of the same time constant, one window at a time
     bit mse_on;
@@ -68,16 +166,63 @@ package amq_test_lib_pkg;
     int mse_failures;
     real worst_mse_db;
 
+    // Consecutive cycles with the MSE port above a threshold
+    int alarm_threshold;
+    longint alarm_from;
+    longint alarm_run;
+    longint alarm_run_at_fall;
+
+    // Slicer broadcast and sampling phase over a measurement
+    bit measuring;
+    real phase_reference;
+    real phase_sum;
+    longint phase_count;
+
+    // Latest cycle taken, and consecutive cycles with rst_n low
+    longint latest;
+    int reset_cycles;
+    int reset_faults;
+
     function new(amq_env test_env);
       env = test_env;
       model = new();
       board = new(env.plant);
+      slicer = new();
       feeding = 0;
+      keep_errors = 0;
+      lock_now = 0;
+      lock_rise = -1;
+      lock_fall = -1;
+      lock_rises = 0;
+      lock_falls = 0;
+      lock_mse = -1;
+      irq_now = 0;
+      irq_rise = -1;
+      valid_now = 0;
+      valid_rise = -1;
+      valid_rises = 0;
+      valid_fall = -1;
+      outer_decisions = 0;
+      outer_symbols = 0;
+      pga_now = -1;
+      pga_change = -1;
+      pga_changes = 0;
+      pi_known = 0;
+      pi_now = 0;
       pi_tracking = 0;
       mse_on = 0;
+      alarm_threshold = -1;
+      alarm_run = 0;
+      alarm_run_at_fall = -1;
+      measuring = 0;
+      latest = -1;
+      reset_cycles = 0;
+      reset_faults = 0;
     endfunction
 
+    // Follow every cycle, and take the slicer broadcast from the bound probe
     task run();
+      current_monitor = this;
       forever begin
         @(posedge env.dut.clk);
         step(env.cycle() - 1);
@@ -86,26 +231,78 @@ package amq_test_lib_pkg;
 
     // Take the ports of one finished cycle
     function void step(longint cycle);
-      int  code;
-      int  change;
-      real phase;
+      bit lock_seen = (env.dut.lock === 1'b1);
+      bit irq_seen = (env.dut.irq === 1'b1);
+      bit valid_seen = (env.dut.dec_valid === 1'b1);
+      int slot = int'(cycle & RING_MASK);
+      int code;
+      int change;
 
+      // Decisions against the model and truth
       if (feeding && env.dut.rst_n === 1'b1) begin
         model.sample(int'(cycle), env.dut.adc_data, env.dut.pga_gain);
         model.check(int'(cycle), env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
       end
       board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
+      if (valid_seen && env.dut.dec_symbol != 2'b00) outer_decisions++;
+      if (env.dut.rst_n === 1'b1 && env.dut.dec_symbol != 2'b00) outer_symbols++;
+      if (keep_errors && valid_seen && cycle > longint'(LATENCY)) record_error(cycle);
+
+      check_reset();
+
+      // Record edges, with the MSE port and the alarm run at the lock edges
+      if (lock_seen && !lock_now) begin
+        lock_rise = cycle;
+        lock_rises++;
+        lock_mse = int'(env.dut.mse);
+      end
+      if (!lock_seen && lock_now) begin
+        lock_fall = cycle;
+        lock_falls++;
+        alarm_run_at_fall = alarm_run;
+        valid_fall = -1;
+      end
+      lock_now = lock_seen;
+      if (lock_fall >= 0 && valid_fall < 0 && env.dut.dec_valid === 1'b0) valid_fall = cycle;
+      if (irq_seen && !irq_now) irq_rise = cycle;
+      irq_now = irq_seen;
+      if (valid_seen && !valid_now) begin
+        valid_rise = cycle;
+        valid_rises++;
+      end
+      valid_now = valid_seen;
+
+      // Record gain changes
+      if (!$isunknown(env.dut.pga_gain)) begin
+        code = int'(env.dut.pga_gain);
+        if (pga_now >= 0 && code != pga_now) begin
+          pga_change = cycle;
+          pga_changes++;
+        end
+        pga_now = code;
+      end
 
       // Unwrap the PI code and track the sampling phase
-      if (pi_tracking && !$isunknown(env.dut.pi_code)) begin
+      if (!$isunknown(env.dut.pi_code)) begin
         code   = int'(env.dut.pi_code);
         change = ((code - pi_last + 192) % 128) - 64;
-        pi_net += longint'(change);
-        pi_last = code;
-        pi_symbols++;
-        phase = env.plant.truth_phase(cycle);
-        if (phase < phase_low) phase_low = phase;
-        if (phase > phase_high) phase_high = phase;
+        if (pi_known) pi_now += longint'(change);
+        pi_last  = code;
+        pi_known = 1;
+        if (pi_tracking) track_pi(cycle);
+      end
+      pi_ring[slot] = pi_now;
+      mse_ring[slot] = $isunknown(env.dut.mse) ? 'hFFFF : int'(env.dut.mse);
+
+      // Record the slicer output against truth while decisions are invalid
+      match_ring[slot] = 0;
+      if (!valid_seen && env.dut.rst_n === 1'b1 && cycle > longint'(LATENCY) + 2)
+        match_ring[slot] = byte'(truth_matches(cycle));
+
+      // Count the alarm run on the port value
+      if (alarm_threshold >= 0 && cycle >= alarm_from) begin
+        if (int'(env.dut.mse) > alarm_threshold) alarm_run++;
+        else alarm_run = 0;
       end
 
       // Average the MSE port over the model's window
@@ -115,11 +312,149 @@ package amq_test_lib_pkg;
         port_count++;
         if (port_count == MSE_WINDOW) close_mse_window();
       end
+
+      if (measuring) measure_phase(cycle);
+      foreach (checks[i]) checks[i].step(cycle);
+      latest = cycle;
+    endfunction
+
+    // Outputs held from the first edge in reset
+    local function void check_reset();
+      reset_cycles = (env.dut.rst_n === 1'b1) ? 0 : reset_cycles + 1;
+      if (reset_cycles < 2) return;
+      if (env.dut.lock !== 1'b0 || env.dut.dec_valid !== 1'b0 || env.dut.irq !== 1'b0 ||
+          env.apb.pready !== 1'b0 || env.dut.pga_gain !== PGA_W'(PGA_RESET)) begin
+        if (reset_faults == 0)
+          env.error($sformatf(
+                    "in reset: lock %b dec_valid %b irq %b pready %b pga_gain %0d",
+                    env.dut.lock,
+                    env.dut.dec_valid,
+                    env.dut.irq,
+                    env.apb.pready,
+                    env.dut.pga_gain
+                    ));
+        reset_faults++;
+      end
+    endfunction
+
+    local function void track_pi(longint cycle);
+      real phase = env.plant.truth_phase(cycle);
+      pi_net = pi_now - pi_base;
+      pi_symbols++;
+      if (phase < phase_low) phase_low = phase;
+      if (phase > phase_high) phase_high = phase;
+    endfunction
+
+    // Bits 0, 1 and 2 for a match at L-1, L and L+1, bit 3 for a recorded cycle
+    local function int truth_matches(longint cycle);
+      int seen = int'($signed(env.dut.dec_symbol));
+      int flags_found = 8;
+      for (int k = 0; k < 3; k++) begin
+        longint sample = cycle - longint'(LATENCY) + 1 - longint'(k);
+        if (env.plant.truth_symbol(sample) == seen) flags_found |= 1 << k;
+      end
+      return flags_found;
+    endfunction
+
+    local function void record_error(longint cycle);
+      int seen = int'($signed(env.dut.dec_symbol));
+      longint sample = cycle - longint'(LATENCY);
+      int expected = env.plant.truth_symbol(sample);
+      int expected_bit = env.plant.truth_bit(sample);
+      if (seen != expected || int'(env.dut.dec_bit) != expected_bit) begin
+        error_cycles.push_back(cycle);
+        error_times.push_back(env.plant.sample_time(sample));
+      end
+    endfunction
+
+    // Sampling phase of the presented sample, unwrapped around the first one
+    local function void measure_phase(longint cycle);
+      real phase = env.plant.truth_phase(cycle);
+      real offset;
+      if (phase_count == 0) phase_reference = phase;
+      offset = phase - phase_reference;
+      if (offset >= 64.0) offset -= 128.0;
+      else if (offset < -64.0) offset += 128.0;
+      phase_sum += phase_reference + offset;
+      phase_count++;
+    endfunction
+
+    // Slicer input of the broadcast against the truth symbol BCAST_LAT cycles earlier
+    function void take_broadcast(logic valid, eq_t slicer_in, level_t level);
+      longint cycle = env.cycle() - 1;
+      int symbols[3];
+      if (!measuring || valid !== 1'b1) return;
+      if ($isunknown(slicer_in) || $isunknown(level) || level == '0) return;
+      for (int k = 0; k < 3; k++) begin
+        symbols[k] = env.plant.truth_symbol(cycle - longint'(BCAST_LAT) + longint'(k) - 1);
+      end
+      slicer.add(real'(slicer_in) / (2.0 ** EQ_FRAC), real'(level) / (2.0 ** LEVEL_FRAC), symbols);
+    endfunction
+
+    // Unwrapped PI position at the end of a recent cycle
+    function longint pi_at(longint cycle);
+      if (cycle < 0 || cycle > latest || latest - cycle >= longint'(RING_SIZE)) begin
+        env.error($sformatf("no PI record for cycle %0d", cycle));
+        return 0;
+      end
+      return pi_ring[int'(cycle&RING_MASK)];
+    endfunction
+
+    // Mean of the MSE port over a span of recent cycles, in dB
+    function real mse_db(longint first, longint last);
+      real sum = 0.0;
+      if (first < 0 || last > latest || latest - first >= longint'(RING_SIZE) || last < first) begin
+        env.error($sformatf("no MSE record for cycles %0d to %0d", first, last));
+        return 0.0;
+      end
+      for (longint c = first; c <= last; c++) sum += real'(mse_ring[int'(c&RING_MASK)]);
+      return mse_port_db(sum / real'(last - first + 1));
+    endfunction
+
+    // Match rates at L-1, L and L+1 over the invalid decisions before a cycle
+    function void rates_before(longint cycle, int span, output real rates[3], output int count);
+      int match_count[3] = '{0, 0, 0};
+      count = 0;
+      for (longint c = cycle - longint'(span); c < cycle; c++) begin
+        int flags;
+        if (c < 0) continue;
+        flags = int'(match_ring[int'(c&RING_MASK)]);
+        if (flags == 0) continue;
+        count++;
+        for (int k = 0; k < 3; k++) if ((flags & (1 << k)) != 0) match_count[k]++;
+      end
+      foreach (rates[k]) rates[k] = (count > 0) ? real'(match_count[k]) / real'(count) : 0.0;
+    endfunction
+
+    // MSE port in dB and the sampling phase of the latest sample
+    function real port_db();
+      return to_db(real'(env.dut.mse) / (2.0 ** MSE_FRAC));
+    endfunction
+
+    function real phase_now();
+      return env.plant.truth_phase(env.cycle() - 1);
+    endfunction
+
+    function real mean_phase();
+      return phase_count > 0 ? phase_sum / real'(phase_count) : 0.0;
+    endfunction
+
+    function void start_decisions();
+      board.clear();
+      board.start();
+      error_cycles.delete();
+      error_times.delete();
+      keep_errors = 1;
+    endfunction
+
+    function void stop_decisions();
+      board.stop();
+      keep_errors = 0;
     endfunction
 
     function void start_pi();
       pi_tracking = 1;
-      pi_last = int'(env.dut.pi_code);
+      pi_base = pi_now;
       pi_net = 0;
       pi_symbols = 0;
       phase_low = 1.0e9;
@@ -135,6 +470,24 @@ package amq_test_lib_pkg;
       mse_failures = 0;
       worst_mse_db = 0.0;
       model.restart_window();
+    endfunction
+
+    function void start_measure();
+      slicer.clear();
+      phase_sum   = 0.0;
+      phase_count = 0;
+      measuring   = 1;
+    endfunction
+
+    function void stop_measure();
+      measuring = 0;
+    endfunction
+
+    function void watch_alarm(int threshold, longint from_cycle);
+      alarm_threshold = threshold;
+      alarm_from = from_cycle;
+      alarm_run = 0;
+      alarm_run_at_fall = -1;
     endfunction
 
     // Compare the window means, so that both estimates carry the same lag
@@ -168,9 +521,15 @@ package amq_test_lib_pkg;
       feeding = 0;
       pi_tracking = 0;
       mse_on = 0;
+      measuring = 0;
       board.stop();
     endfunction
   endclass
+
+  // Called by the bound broadcast probe at every rising edge
+  function automatic void broadcast_take(logic valid, eq_t slicer_in, level_t level);
+    if (current_monitor != null) current_monitor.take_broadcast(valid, slicer_in, level);
+  endfunction
 
   // Test names and their runs
   // MSE port value in dB

@@ -36,8 +36,6 @@ package amq_tests_loops_pkg;
 
   // Window of the last BLIND decisions checked against truth
   localparam int BLIND_WINDOW = 2_048;
-  localparam int RING_SIZE = 65_536;
-  localparam longint RING_MASK = longint'(RING_SIZE) - 1;
 
   // Decisions that match truth at L, in BLIND and TRAIN, where a few errors are normal
   localparam real ACQ_MATCH_RATE = 0.99;
@@ -105,236 +103,6 @@ package amq_tests_loops_pkg;
     int level;
   } taps_t;
 
-  // Per-cycle watch of the ports
-  class loops_watch;
-    amq_env env;
-    amq_scoreboard board;
-
-    // Decision errors at the specified latency, by decision port cycle
-    bit keep_errors;
-    longint error_cycles[$];
-    real error_times[$];
-
-    // Edges of lock, irq and dec_valid
-    bit lock_now;
-    longint lock_rise;
-    longint lock_fall;
-    int lock_rises;
-    int lock_falls;
-    bit irq_now;
-    longint irq_rise;
-    bit valid_now;
-    longint valid_rise;
-    int valid_rises;
-
-    // Valid decisions of +1 or -1, and slicer outputs of +1 or -1 out of reset
-    longint outer_decisions;
-    longint outer_symbols;
-
-    // Gain code changes
-    int pga_now;
-    longint pga_change;
-    int pga_changes;
-
-    // Unwrapped PI position by cycle
-    bit pi_known;
-    int pi_last;
-    longint pi_now;
-    longint pi_ring[RING_SIZE];
-
-    // Truth matches at L-1, L and L+1 while dec_valid is low, by cycle
-    byte match_ring[RING_SIZE];
-
-    // MSE port by cycle
-    int mse_ring[RING_SIZE];
-
-    // Latest cycle taken, and consecutive cycles with rst_n low
-    longint latest;
-    int reset_cycles;
-    int reset_faults;
-
-    function new(amq_env test_env);
-      env = test_env;
-      board = new(env.plant);
-      keep_errors = 0;
-      lock_now = 0;
-      lock_rise = -1;
-      lock_fall = -1;
-      lock_rises = 0;
-      lock_falls = 0;
-      irq_now = 0;
-      irq_rise = -1;
-      valid_now = 0;
-      valid_rise = -1;
-      valid_rises = 0;
-      outer_decisions = 0;
-      outer_symbols = 0;
-      pga_now = -1;
-      pga_change = -1;
-      pga_changes = 0;
-      pi_known = 0;
-      pi_now = 0;
-      latest = -1;
-      reset_cycles = 0;
-      reset_faults = 0;
-    endfunction
-
-    task follow();
-      forever begin
-        @(posedge env.dut.clk);
-        step(env.cycle() - 1);
-      end
-    endtask
-
-    // Take the ports of one finished cycle
-    function void step(longint cycle);
-      bit lock_seen = (env.dut.lock === 1'b1);
-      bit irq_seen = (env.dut.irq === 1'b1);
-      bit valid_seen = (env.dut.dec_valid === 1'b1);
-      int slot = int'(cycle & RING_MASK);
-      int code;
-      int change;
-
-      board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
-      if (valid_seen && env.dut.dec_symbol != 2'b00) outer_decisions++;
-      if (env.dut.rst_n === 1'b1 && env.dut.dec_symbol != 2'b00) outer_symbols++;
-      if (keep_errors && valid_seen && cycle > longint'(LATENCY)) record_error(cycle);
-
-      // Outputs held from the first edge in reset
-      reset_cycles = (env.dut.rst_n === 1'b1) ? 0 : reset_cycles + 1;
-      if (reset_cycles >= 2) begin
-        if (env.dut.lock !== 1'b0 || env.dut.dec_valid !== 1'b0 || env.dut.irq !== 1'b0 ||
-            env.apb.pready !== 1'b0 || env.dut.pga_gain !== PGA_W'(PGA_RESET)) begin
-          if (reset_faults == 0)
-            env.error($sformatf(
-                      "in reset: lock %b dec_valid %b irq %b pready %b pga_gain %0d",
-                      env.dut.lock,
-                      env.dut.dec_valid,
-                      env.dut.irq,
-                      env.apb.pready,
-                      env.dut.pga_gain
-                      ));
-          reset_faults++;
-        end
-      end
-
-      // Record edges
-      if (lock_seen && !lock_now) begin
-        lock_rise = cycle;
-        lock_rises++;
-      end
-      if (!lock_seen && lock_now) begin
-        lock_fall = cycle;
-        lock_falls++;
-      end
-      lock_now = lock_seen;
-      if (irq_seen && !irq_now) irq_rise = cycle;
-      irq_now = irq_seen;
-      if (valid_seen && !valid_now) begin
-        valid_rise = cycle;
-        valid_rises++;
-      end
-      valid_now = valid_seen;
-
-      // Record gain changes
-      if (!$isunknown(env.dut.pga_gain)) begin
-        code = int'(env.dut.pga_gain);
-        if (pga_now >= 0 && code != pga_now) begin
-          pga_change = cycle;
-          pga_changes++;
-        end
-        pga_now = code;
-      end
-
-      // Unwrap the PI code
-      if (!$isunknown(env.dut.pi_code)) begin
-        code   = int'(env.dut.pi_code);
-        change = ((code - pi_last + 192) % 128) - 64;
-        if (pi_known) pi_now += longint'(change);
-        pi_last  = code;
-        pi_known = 1;
-      end
-      pi_ring[slot] = pi_now;
-      mse_ring[slot] = $isunknown(env.dut.mse) ? 'hFFFF : int'(env.dut.mse);
-
-      // Record the slicer output against truth while decisions are invalid
-      match_ring[slot] = 0;
-      if (!valid_seen && env.dut.rst_n === 1'b1 && cycle > longint'(LATENCY) + 2)
-        match_ring[slot] = byte'(truth_matches(cycle));
-      latest = cycle;
-    endfunction
-
-    // Bits 0, 1 and 2 for a match at L-1, L and L+1, bit 3 for a recorded cycle
-    local function int truth_matches(longint cycle);
-      int seen = int'($signed(env.dut.dec_symbol));
-      int flags_found = 8;
-      for (int k = 0; k < 3; k++) begin
-        longint sample = cycle - longint'(LATENCY) + 1 - longint'(k);
-        if (env.plant.truth_symbol(sample) == seen) flags_found |= 1 << k;
-      end
-      return flags_found;
-    endfunction
-
-    local function void record_error(longint cycle);
-      int seen = int'($signed(env.dut.dec_symbol));
-      longint sample = cycle - longint'(LATENCY);
-      int expected = env.plant.truth_symbol(sample);
-      int expected_bit = env.plant.truth_bit(sample);
-      if (seen != expected || int'(env.dut.dec_bit) != expected_bit) begin
-        error_cycles.push_back(cycle);
-        error_times.push_back(env.plant.sample_time(sample));
-      end
-    endfunction
-
-    // Unwrapped PI position at the end of a recent cycle
-    function longint pi_at(longint cycle);
-      if (cycle < 0 || cycle > latest || latest - cycle >= longint'(RING_SIZE)) begin
-        env.error($sformatf("no PI record for cycle %0d", cycle));
-        return 0;
-      end
-      return pi_ring[int'(cycle&RING_MASK)];
-    endfunction
-
-    // Mean of the MSE port over a span of recent cycles, in dB
-    function real mse_db(longint first, longint last);
-      real sum = 0.0;
-      if (first < 0 || last > latest || latest - first >= longint'(RING_SIZE) || last < first) begin
-        env.error($sformatf("no MSE record for cycles %0d to %0d", first, last));
-        return 0.0;
-      end
-      for (longint c = first; c <= last; c++) sum += real'(mse_ring[int'(c&RING_MASK)]);
-      return mse_port_db(sum / real'(last - first + 1));
-    endfunction
-
-    // Match rates at L-1, L and L+1 over the invalid decisions before a cycle
-    function void rates_before(longint cycle, int span, output real rates[3], output int count);
-      int match_count[3] = '{0, 0, 0};
-      count = 0;
-      for (longint c = cycle - longint'(span); c < cycle; c++) begin
-        int flags;
-        if (c < 0) continue;
-        flags = int'(match_ring[int'(c&RING_MASK)]);
-        if (flags == 0) continue;
-        count++;
-        for (int k = 0; k < 3; k++) if ((flags & (1 << k)) != 0) match_count[k]++;
-      end
-      foreach (rates[k]) rates[k] = (count > 0) ? real'(match_count[k]) / real'(count) : 0.0;
-    endfunction
-
-    function void start_decisions();
-      board.clear();
-      board.start();
-      error_cycles.delete();
-      error_times.delete();
-      keep_errors = 1;
-    endfunction
-
-    function void stop_decisions();
-      board.stop();
-      keep_errors = 0;
-    endfunction
-  endclass
-
   // The tests are class methods, so that the simulator compiles each one once instead of
   // copying it into every caller
   class amq_loops_tests;
@@ -368,7 +136,7 @@ package amq_tests_loops_pkg;
     endtask
 
     // Wait for lock on the port, reporting progress
-    static task wait_lock(amq_env env, loops_watch watch, longint since, int timeout,
+    static task wait_lock(amq_env env, amq_monitor watch, longint since, int timeout,
                           output bit locked);
       longint next_report = since + longint'(PROGRESS_SYMBOLS);
       locked = 0;
@@ -389,12 +157,12 @@ package amq_tests_loops_pkg;
     endtask
 
     // Connect the line, reset and reach TRACK
-    static task link_up(amq_env env, loops_watch watch, string length, real ppm, real corner,
+    static task link_up(amq_env env, amq_monitor watch, string length, real ppm, real corner,
                         output bit locked);
       locked = 0;
       if (!setup_line(env, length, ppm, corner)) return;
       fork
-        watch.follow();
+        watch.run();
       join_none
       env.reset(RESET_CYCLES);
       write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);
@@ -403,7 +171,7 @@ package amq_tests_loops_pkg;
     endtask
 
     // Check decisions against truth over a span
-    static task check_span(amq_env env, loops_watch watch, int symbols, string tag);
+    static task check_span(amq_env env, amq_monitor watch, int symbols, string tag);
       watch.start_decisions();
       env.wait_cycles(symbols);
       watch.stop_decisions();
@@ -500,7 +268,7 @@ package amq_tests_loops_pkg;
     // leave the timing loop on its frequency alone and cause no decision error.
     static task long_run(amq_env env, string length);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       bit locked;
 
@@ -526,7 +294,7 @@ package amq_tests_loops_pkg;
       if (watch.lock_falls != 0) env.error($sformatf("lock fell %0d times", watch.lock_falls));
     endtask
 
-    static task one_run(amq_env env, loops_watch watch, int level, real ppm);
+    static task one_run(amq_env env, amq_monitor watch, int level, real ppm);
       logic [31:0] status;
       logic [31:0] holdoff;
       logic [31:0] beta;
@@ -698,7 +466,7 @@ package amq_tests_loops_pkg;
       localparam real LENGTHS_NS[3] = '{20.0, 40.0, 60.0};
       localparam real PERIOD_NS = 1.0e9 / BURST_EDGES_PER_S;
       localparam int SPAN = BURSTS_PER_LENGTH * int'(PERIOD_NS / SYMBOL_NS);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       logic [31:0] status;
       burst source;
@@ -851,7 +619,7 @@ package amq_tests_loops_pkg;
 
     // Cable pulled in TRACK and replaced by another length
     static task cable_swap(amq_env env, string first, string second);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] dwell;
       logic [31:0] window;
       logic [31:0] status;
@@ -917,7 +685,7 @@ package amq_tests_loops_pkg;
 
     // Far end silent in TRACK while two cancelled tones remain
     static task dead_cable_tones(amq_env env, bit wait_cancel = 1);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] activity;
       logic [31:0] status;
       logic [31:0] events;
@@ -1114,7 +882,7 @@ package amq_tests_loops_pkg;
 
     // Far-end amplitude step in TRACK that makes the AGC step
     static task pga_step(amq_env env);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] level;
       longint step_cycle;
       longint gain_cycle;
@@ -1211,7 +979,7 @@ package amq_tests_loops_pkg;
     // The level follows the step slowly at its tracking step size, and nothing else may react to
     // the mismatch with a decision error or a retrain.
     static task amplitude_step(amq_env env);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] tones;
       logic [31:0] events;
       logic [31:0] level;
@@ -1285,7 +1053,7 @@ package amq_tests_loops_pkg;
     // Software restart in TRACK
     static task restart(amq_env env);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] status;
       logic [31:0] control;
       logic [31:0] events;
@@ -1367,7 +1135,7 @@ package amq_tests_loops_pkg;
     // Reset in TRACK with the PI away from zero, and an access in the first cycle after it
     static task reset_track(amq_env env);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] data;
       logic err;
       bit locked;
@@ -1414,7 +1182,7 @@ package amq_tests_loops_pkg;
 
     // Latency in every state and gear of a startup
     static task latency(amq_env env);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       logic [31:0] hold;
       logic [31:0] mask;
@@ -1426,7 +1194,7 @@ package amq_tests_loops_pkg;
       env.note("latency in BLIND, TRAIN and TRACK, 10m cable");
       if (!setup_line(env, "10m", 0.0)) return;
       fork
-        watch.follow();
+        watch.run();
       join_none
       env.reset(RESET_CYCLES);
       write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);

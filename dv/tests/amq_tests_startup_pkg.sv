@@ -81,201 +81,9 @@ package amq_tests_startup_pkg;
     int zero_phase;
   } result_t;
 
-  // Slicer error statistics against truth, at the broadcast latency and one cycle either side
-  class slicer_stats;
-    longint count;
-    real error_sum[3];
-    real product_sum;
-    real symbol_sum;
-    real input_sum;
-
-    function new();
-      clear();
-    endfunction
-
-    function void clear();
-      count = 0;
-      foreach (error_sum[k]) error_sum[k] = 0.0;
-      product_sum = 0.0;
-      symbol_sum  = 0.0;
-      input_sum   = 0.0;
-    endfunction
-
-    function void add(real slicer_in, real level, int symbols[3]);
-      foreach (symbols[k]) begin
-        real error = slicer_in - level * real'(symbols[k]);
-        error_sum[k] += error * error / (level * level);
-      end
-      product_sum += slicer_in * real'(symbols[1]);
-      symbol_sum += real'(symbols[1] * symbols[1]);
-      input_sum += slicer_in * slicer_in;
-      count++;
-    endfunction
-
-    // Normalized MSE with the design's level, k = 0, 1, 2 for latency -1, 0, +1
-    function real mse_db(int k = 1);
-      return count > 0 ? to_db(error_sum[k] / real'(count)) : 0.0;
-    endfunction
-
-    // Normalized MSE with the level that fits the window best
-    function real fitted_db();
-      real gain;
-      if (count == 0 || symbol_sum == 0.0) return 0.0;
-      gain = product_sum / symbol_sum;
-      return to_db((input_sum - gain * product_sum) / real'(count) / (gain * gain));
-    endfunction
-  endclass
-
-  // Per-cycle watch of lock, the MSE alarm, decisions and the slicer broadcast
-  class startup_probe;
-    amq_env env;
-    amq_scoreboard board;
-    slicer_stats slicer;
-    bit measuring;
-    real phase_reference;
-    real phase_sum;
-    longint phase_count;
-
-    // Lock edges
-    bit lock_seen;
-    longint lock_rise;
-    int lock_mse;
-    longint lock_fall;
-    int lock_rises;
-    int lock_falls;
-    longint valid_fall;
-
-    // Consecutive cycles with the MSE port above a threshold
-    int alarm_threshold;
-    longint alarm_from;
-    longint alarm_run;
-    longint alarm_run_at_fall;
-
-    function new(amq_env test_env);
-      env = test_env;
-      board = new(env.plant);
-      slicer = new();
-      measuring = 0;
-      lock_seen = 0;
-      lock_rise = -1;
-      lock_mse = -1;
-      lock_fall = -1;
-      lock_rises = 0;
-      lock_falls = 0;
-      valid_fall = -1;
-      alarm_threshold = -1;
-      alarm_run = 0;
-      alarm_run_at_fall = -1;
-    endfunction
-
-    task watch();
-      forever begin
-        @(posedge env.dut.clk);
-        step(env.cycle() - 1);
-      end
-    endtask
-
-    // Take the ports and the broadcast of one finished cycle
-    function void step(longint cycle);
-      bit lock_now = (env.dut.lock === 1'b1);
-
-      board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
-
-      // Record lock edges, with the alarm run of the cycles before
-      if (lock_now && !lock_seen) begin
-        lock_rise = cycle;
-        lock_rises++;
-        lock_mse = int'(env.dut.mse);
-      end
-      if (!lock_now && lock_seen) begin
-        lock_fall = cycle;
-        lock_falls++;
-        alarm_run_at_fall = alarm_run;
-        valid_fall = -1;
-      end
-      lock_seen = lock_now;
-      if (lock_fall >= 0 && valid_fall < 0 && env.dut.dec_valid === 1'b0) valid_fall = cycle;
-
-      // Count the alarm run on the port value
-      if (alarm_threshold >= 0 && cycle >= alarm_from) begin
-        if (int'(env.dut.mse) > alarm_threshold) alarm_run++;
-        else alarm_run = 0;
-      end
-
-      if (measuring) measure_phase(cycle);
-    endfunction
-
-    // Sampling phase of the presented sample, unwrapped around the first one
-    local function void measure_phase(longint cycle);
-      real phase = env.plant.truth_phase(cycle);
-      real offset;
-      if (phase_count == 0) phase_reference = phase;
-      offset = phase - phase_reference;
-      if (offset >= 64.0) offset -= 128.0;
-      else if (offset < -64.0) offset += 128.0;
-      phase_sum += phase_reference + offset;
-      phase_count++;
-    endfunction
-
-    // MSE port in dB and the sampling phase of the latest sample
-    function real port_db();
-      return to_db(real'(env.dut.mse) / (2.0 ** MSE_FRAC));
-    endfunction
-
-    function real phase_now();
-      return env.plant.truth_phase(env.cycle() - 1);
-    endfunction
-
-    function real mean_phase();
-      return phase_count > 0 ? phase_sum / real'(phase_count) : 0.0;
-    endfunction
-
-    // Slicer input of the broadcast against the truth symbol BCAST_LAT cycles earlier
-    function void take_broadcast(logic valid, eq_t slicer_in, level_t level);
-      longint cycle = env.cycle() - 1;
-      int symbols[3];
-      if (!measuring || valid !== 1'b1) return;
-      if ($isunknown(slicer_in) || $isunknown(level) || level == '0) return;
-      for (int k = 0; k < 3; k++) begin
-        symbols[k] = env.plant.truth_symbol(cycle - longint'(BCAST_LAT) + longint'(k) - 1);
-      end
-      slicer.add(real'(slicer_in) / (2.0 ** EQ_FRAC), real'(level) / (2.0 ** LEVEL_FRAC), symbols);
-    endfunction
-
-    function void start_measure();
-      slicer.clear();
-      phase_sum   = 0.0;
-      phase_count = 0;
-      measuring   = 1;
-    endfunction
-
-    function void stop_measure();
-      measuring = 0;
-    endfunction
-
-    function void start_decisions();
-      board.clear();
-      board.start();
-    endfunction
-
-    function void watch_alarm(int threshold, longint from_cycle);
-      alarm_threshold = threshold;
-      alarm_from = from_cycle;
-      alarm_run = 0;
-      alarm_run_at_fall = -1;
-    endfunction
-  endclass
-
-  startup_probe broadcast_probe;
-
   // The tests are class methods, so that the simulator compiles each one once instead of
   // copying it into every caller
   class amq_startup_tests;
-
-    // Called by the bound probe at every rising edge
-    static function void broadcast_take(logic valid, eq_t slicer_in, level_t level);
-      if (broadcast_probe != null) broadcast_probe.take_broadcast(valid, slicer_in, level);
-    endfunction
 
     // Standard line: nominal transformer, standard noise, nominal amplitude
     static function line_t standard_line(string length, real ppm, real amplitude = 1.0,
@@ -377,16 +185,15 @@ package amq_tests_startup_pkg;
     endfunction
 
     // Reset with the line silent, start the signal and wait for signal detect
-    static task start_signal(amq_env env, startup_probe probe, output result_t result,
+    static task start_signal(amq_env env, amq_monitor probe, output result_t result,
                              output bit detected);
       logic [31:0] status;
 
       detected = 0;
       result   = '{default: 0};
       env.plant.channel.disconnect();
-      broadcast_probe = probe;
       fork
-        probe.watch();
+        probe.run();
       join_none
       env.reset(RESET_CYCLES);
 
@@ -421,7 +228,7 @@ package amq_tests_startup_pkg;
     endtask
 
     // Wait for lock, printing each state seen on the way
-    static task wait_lock(amq_env env, startup_probe probe, longint from_cycle, int limit,
+    static task wait_lock(amq_env env, amq_monitor probe, longint from_cycle, int limit,
                           output bit locked);
       logic [31:0] status;
       logic [31:0] gain_phase;
@@ -472,7 +279,7 @@ package amq_tests_startup_pkg;
     endtask
 
     // Check decisions against truth and measure the slicer over a window
-    static task check_window(amq_env env, startup_probe probe, int symbols, string tag,
+    static task check_window(amq_env env, amq_monitor probe, int symbols, string tag,
                              bit allow_errors = 0);
       int step;
       longint errors;
@@ -493,7 +300,7 @@ package amq_tests_startup_pkg;
                  probe.port_db()
                  ));
       end
-      probe.board.stop();
+      probe.stop_decisions();
       probe.stop_measure();
       probe.board.report(tag);
 
@@ -526,7 +333,7 @@ package amq_tests_startup_pkg;
 
     // Settled sampling phase against the detector zero of the class's bias factor
     static function void check_phase(amq_env env, line_t line, amq_mmse_file bound,
-                                     startup_probe probe, bit settled_only, ref result_t result);
+                                     amq_monitor probe, bit settled_only, ref result_t result);
       int settled;
       result.settled_phase = probe.mean_phase();
       result.zero_phase = detector_zero(env, line.length, result.beta_code, bound.best_phase);
@@ -595,7 +402,7 @@ package amq_tests_startup_pkg;
     endtask
 
     // Start the link automatically, then check the first decisions in TRACK
-    static task link_up(amq_env env, startup_probe probe, line_t line, output result_t result,
+    static task link_up(amq_env env, amq_monitor probe, line_t line, output result_t result,
                         output bit locked);
       bit detected;
       logic [31:0] irq_status;
@@ -628,7 +435,7 @@ package amq_tests_startup_pkg;
     // The sampling phase right after lock is reported only, because the timing loop has just
     // changed gear. A run with settle symbols checks it once the loop has settled.
     static task startup(amq_env env, line_t line, int settle_symbols = 0);
-      startup_probe probe = new(env);
+      amq_monitor probe = new(env);
       amq_mmse_file bound;
       result_t result;
       logic [31:0] tap_mask;
@@ -674,7 +481,7 @@ package amq_tests_startup_pkg;
 
     // Converged slicer MSE against the SciPy bound on the same channel and noise
     static task accuracy(amq_env env, line_t line, int symbols, bit count_errors);
-      startup_probe probe = new(env);
+      amq_monitor probe = new(env);
       amq_mmse_file bound;
       result_t result;
       logic [31:0] gain_phase;
@@ -770,7 +577,7 @@ package amq_tests_startup_pkg;
     // is expected exactly ALARM_DWELL cycles later. A noise step is timed on the MSE port, which
     // may trail the sequencer's own estimate by a cycle or two.
     static task retrain(amq_env env, line_t line, bit noise_step, real step_sigma, int alarm_dwell);
-      startup_probe probe = new(env);
+      amq_monitor probe = new(env);
       amq_mmse_file bound;
       result_t result;
       logic [31:0] status;
