@@ -223,19 +223,19 @@ package amq_plant_pkg;
       return period_ns;
     endfunction
 
-    // Hold one nonzero level for a run of symbols
+    // Hold one level for a run of symbols
     //
-    // From symbol at_symbol on, the line steps through MLT-3 onto the requested level, holds
-    // it for exactly length symbols and steps off. The code-group stream and the scrambler
-    // pause meanwhile.
+    // From symbol at_symbol on, the line steps through MLT-3 onto the requested level (+1, 0
+    // or -1), holds it for exactly length symbols and steps off. The code-group stream and the
+    // scrambler pause meanwhile.
     function void inject_run(longint at_symbol, int length, int held_level = 1);
-      if (held_level == 0 || length <= 0) begin
-        report_error("unbalanced run needs a nonzero level and a positive length");
+      if (length <= 0) begin
+        report_error("a run needs a positive length");
         return;
       end
       run_at = at_symbol;
       run_length = length;
-      run_level = (held_level > 0) ? 1 : -1;
+      run_level = (held_level > 0) ? 1 : (held_level < 0) ? -1 : 0;
       run_left = 0;
       run_pending = 1'b1;
     endfunction

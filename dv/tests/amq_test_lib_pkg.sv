@@ -531,7 +531,16 @@ package amq_test_lib_pkg;
     if (current_monitor != null) current_monitor.take_broadcast(valid, slicer_in, level);
   endfunction
 
-  // Test names and their runs
+  // Test name without a seed suffix: a name ending in _s and a number is the same test on
+  // another seed
+  function automatic string seedless(string name);
+    int cut = name.len();
+    while (cut > 0 && name[cut-1] >= "0" && name[cut-1] <= "9") cut--;
+    if (cut >= 2 && cut < name.len() && name.substr(cut - 2, cut - 1) == "_s")
+      return name.substr(0, cut - 3);
+    return name;
+  endfunction
+
   // MSE port value in dB
   function automatic real mse_port_db(real value);
     return to_db(value / (2.0 ** MSE_FRAC));
@@ -603,9 +612,20 @@ package amq_test_lib_pkg;
   task automatic wait_state(amq_env env, state_e state, int timeout, output bit reached);
     logic [31:0] status;
     longint start = env.cycle();
+    longint next_report = start + longint'(REPORT_SYMBOLS);
     reached = 0;
     while (env.cycle() - start < longint'(timeout)) begin
       read_ok(env, REG_STATUS, status);
+      if (env.cycle() >= next_report) begin
+        env.note($sformatf(
+                 "waiting for %s, %0d cycles: STATUS 0x%04h, MSE port 0x%04h",
+                 state.name(),
+                 env.cycle() - start,
+                 status[15:0],
+                 env.dut.mse
+                 ));
+        next_report += longint'(REPORT_SYMBOLS);
+      end
       if (status[2:0] == state) begin
         reached = 1;
         env.note($sformatf(

@@ -78,6 +78,17 @@ package amq_tests_loops_pkg;
   localparam real DEAD_TONE0_HZ = 9.7e6;
   localparam real DEAD_TONE1_HZ = 23.3e6;
 
+  // Registers of the activity check that a design may lack, read with their error response
+  localparam logic [APB_ADDR_W-1:0] ORDER_LIMIT_ADDRESS = 12'h320;
+  localparam logic [APB_ADDR_W-1:0] LOSS_DWELL_ADDRESS = 12'h324;
+
+  // Runs held at level 0: back-to-back runs with a gap of normal symbols between them
+  localparam int ZERO_RUNS = 4;
+  localparam int ZERO_GAP_SYMBOLS = LONGEST_RUN;
+
+  // Tones keyed next to a live link: watched for twice the loss dwell, then checked clean
+  localparam int LIVE_TONE_WATCH = 100_000;
+
   localparam int STATUS_RUN_FLAG = 10;
   localparam int STATUS_BLW_FAST = 12;
   localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
@@ -684,7 +695,10 @@ package amq_tests_loops_pkg;
     endtask
 
     // Far end silent in TRACK while two cancelled tones remain
-    static task dead_cable_tones(amq_env env, bit wait_cancel = 1);
+    //
+    // The far end stops once both cells cancel the tones, once both have locked, or at once
+    // with the tones uncancelled.
+    static task dead_cable_tones(amq_env env, bit wait_cancel = 1, bit wait_cells = 1);
       amq_monitor watch = new(env);
       logic [31:0] activity;
       logic [31:0] status;
@@ -697,8 +711,11 @@ package amq_tests_loops_pkg;
       real amplitude;
       longint outer;
       int dwell;
+      int loss_dwell;
+      int order_limit;
       int bound;
       int visits[8];
+      int valid_rises;
       bit lost = 0;
       bit left = 0;
       int falls;
@@ -736,6 +753,7 @@ package amq_tests_loops_pkg;
       // Wait for both cells to lock and the MSE to come back near its value without tones
       clean_db = watch.mse_db(watch.latest - longint'(MSE_SPAN), watch.latest);
       for (waited = 0; waited < TONE_CANCEL_TIMEOUT; waited += 256) begin
+        if (!wait_cells) break;
         cancelled = watch.mse_db(watch.latest - longint'(MSE_SPAN), watch.latest) <
             clean_db + TONE_RESIDUAL_DB;
         if (env.dut.tone0_lock === 1'b1 && env.dut.tone1_lock === 1'b1 && (cancelled || !wait_cancel))
@@ -750,17 +768,28 @@ package amq_tests_loops_pkg;
                waited,
                clean_db
                ));
-      if (waited >= TONE_CANCEL_TIMEOUT)
+      if (waited >= TONE_CANCEL_TIMEOUT || !wait_cells)
         env.note("the tones are not cancelled, the far end stops with the tones as they are");
       if (!watch.lock_now) begin
         env.error("lock lost while the tones were acquired");
         return;
       end
 
-      // A window in progress at the pull may count earlier symbols, the next one must be low
+      // Signal loss comes once the bad windows since the last good one reach the loss dwell
       read_ok(env, REG_ACTIVITY, activity);
       dwell = int'(activity[15:0]);
-      bound = 2 * dwell + BCAST_LAT + EVENT_SLACK;
+      if (dwell == 0) dwell = 1;
+      read_optional(env, LOSS_DWELL_ADDRESS, 0, loss_dwell);
+      read_optional(env, ORDER_LIMIT_ADDRESS, -1, order_limit);
+      if (loss_dwell == 0) loss_dwell = 1;
+      bound = dwell * (1 + (loss_dwell + dwell - 1) / dwell) + 16;
+      env.note($sformatf(
+               "activity window %0d, loss dwell %0d, order limit %0d: signal loss within %0d symbols",
+               dwell,
+               loss_dwell,
+               order_limit,
+               bound
+               ));
       write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
       write_ok(env, REG_IRQ_ENABLE, 32'd1 << IRQ_SIGNAL_LOST);
 
@@ -811,22 +840,18 @@ package amq_tests_loops_pkg;
                     "SIGNAL_LOST %0d symbols after the far end stopped, bound %0d", loss, bound));
         if (status[2:0] != ST_IDLE && status[2:0] != ST_AGC)
           env.error($sformatf("state %0d after signal loss", status[2:0]));
-      end else if (left && !wait_cancel) begin
-        // Tones that are not cancelled give outer decisions, so no window is low and only the
-        // MSE alarm ends TRACK: its dwell after 16 time constants of the MSE estimate
+        if (events[IRQ_RETRAIN]) env.error("retrain before the signal loss");
+      end else if (left) begin
+        // Uncancelled tones give order violations, and the loss dwell is shorter than the
+        // alarm dwell, so a retrain means the order check missed them
         retrain_bound = int'(alarm[DWELL_W-1:0]) + 16 * 2 ** int'(mse_cfg[3:0]);
-        env.note($sformatf(
-                 "retrain %0d symbols after the far end stopped (bound %0d), no SIGNAL_LOST",
-                 watch.lock_fall - first_silent,
-                 retrain_bound
-                 ));
-        if (!events[IRQ_RETRAIN]) env.error("TRACK left without SIGNAL_LOST or RETRAIN");
-        if (watch.lock_fall - first_silent > longint'(retrain_bound))
-          env.error($sformatf(
-                    "retrain %0d symbols after the far end stopped, bound %0d",
-                    watch.lock_fall - first_silent,
-                    retrain_bound
-                    ));
+        env.error($sformatf(
+                  "TRACK left %0d symbols after the far end stopped without SIGNAL_LOST, IRQ_STATUS 0x%03h (retrain bound %0d)",
+                  watch.lock_fall - first_silent,
+                  events[IRQ_W-1:0],
+                  retrain_bound
+                  ));
+        return;
       end else begin
         env.error($sformatf(
                   "no SIGNAL_LOST %0d symbols after the far end stopped, bound %0d, STATUS 0x%04h",
@@ -837,8 +862,16 @@ package amq_tests_loops_pkg;
         return;
       end
 
-      // Tones alone must never bring the link to TRACK
+      // Decisions invalid from the state change
+      if (watch.valid_fall < 0 || watch.valid_fall - watch.lock_fall > longint'(LATENCY))
+        env.error($sformatf("dec_valid still high %0d cycles after lock fell", LATENCY));
+      else
+        env.note($sformatf(
+                 "dec_valid low %0d cycles after lock", watch.valid_fall - watch.lock_fall));
+
+      // Tones alone must never bring the link to TRAIN
       foreach (visits[i]) visits[i] = 0;
+      valid_rises = watch.valid_rises;
       watch_start = env.cycle();
       next_report = watch_start + longint'(PROGRESS_SYMBOLS);
       while (env.cycle() - watch_start < longint'(DEAD_WATCH_SYMBOLS)) begin
@@ -878,6 +911,18 @@ package amq_tests_loops_pkg;
                ));
       if (watch.lock_now || watch.lock_rise > watch.lock_fall)
         env.error($sformatf("lock with tones alone in cycle %0d", watch.lock_rise));
+      if (watch.valid_rises != valid_rises || visits[ST_TRAIN] != 0 || visits[ST_TRACK] != 0)
+        env.error($sformatf(
+                  "tones alone reached TRAIN: dec_valid rose in cycle %0d", watch.valid_rise));
+    endtask
+
+    // Register of a newer register map, or a default where the address answers with an error
+    static task read_optional(amq_env env, logic [APB_ADDR_W-1:0] address, int default_value,
+                              output int value);
+      logic [31:0] data;
+      logic err;
+      env.apb.read(address, data, err);
+      value = (err === 1'b0) ? int'(data[19:0]) : default_value;
     endtask
 
     // Far-end amplitude step in TRACK that makes the AGC step
@@ -978,7 +1023,8 @@ package amq_tests_loops_pkg;
     //
     // The level follows the step slowly at its tracking step size, and nothing else may react to
     // the mismatch with a decision error or a retrain.
-    static task amplitude_step(amq_env env);
+    static task amplitude_step(amq_env env, string length = "10m",
+                               real step_db = AMPLITUDE_STEP_DB);
       amq_monitor watch = new(env);
       logic [31:0] tones;
       logic [31:0] events;
@@ -991,18 +1037,22 @@ package amq_tests_loops_pkg;
       real worst_db = -99.0;
       bit locked;
 
-      env.note("far-end amplitude step in TRACK, 10m cable, reset configuration");
-      link_up(env, watch, "10m", 0.0, TRANSFORMER_NOMINAL_HZ, locked);
+      env.note($sformatf(
+               "far-end amplitude step of %.1f dB in TRACK, %s cable, reset configuration",
+               step_db,
+               length
+               ));
+      link_up(env, watch, length, 0.0, TRANSFORMER_NOMINAL_HZ, locked);
       if (!locked) return;
       env.wait_cycles(LOCK_SETTLE_SYMBOLS);
       write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
       // Step the amplitude and follow the cells, the level and the MSE
       watch.start_decisions();
-      env.plant.tx.amplitude = env.plant.tx.amplitude * (10.0 ** (AMPLITUDE_STEP_DB / 20.0));
+      env.plant.tx.amplitude = env.plant.tx.amplitude * (10.0 ** (step_db / 20.0));
       step_cycle = env.cycle();
       next_report = step_cycle + longint'(LOCK_SETTLE_SYMBOLS);
-      env.note($sformatf("far-end amplitude up %.1f dB", AMPLITUDE_STEP_DB));
+      env.note($sformatf("far-end amplitude stepped by %.1f dB", step_db));
       while (env.cycle() - step_cycle < longint'(AMPLITUDE_WATCH_SYMBOLS)) begin
         read_ok(env, REG_TONE_STATUS, tones);
         busy_now = tones[1] || tones[9];
@@ -1046,8 +1096,147 @@ package amq_tests_loops_pkg;
                events[IRQ_W-1:0]
                ));
       if (watch.board.errors() != 0) report_decision_errors(env, "amplitude step", watch.board);
+      if (handovers != 0) env.error($sformatf("%0d cell handovers after the amplitude step", handovers));
       if (events[IRQ_RETRAIN] || watch.lock_falls != 0)
         env.error("retrain or lock loss after the amplitude step");
+    endtask
+
+    // Runs held at level 0 in TRACK
+    //
+    // A run during the settle dwell and a train of runs after decimation applies, at the worst
+    // transformer corner. A run of 0 carries no DC and no transition, so the decisions must stay
+    // right and the activity check must not take it for a dead line.
+    static task zero_runs(amq_env env, string length);
+      localparam real PPM = 200.0;
+      amq_monitor watch = new(env);
+      logic [31:0] settle;
+      logic [31:0] events;
+      bit locked;
+
+      env.note($sformatf(
+               "runs at level 0, %s cable, %.0f kHz transformer", length, WORST_CORNER_HZ / 1.0e3));
+      link_up(env, watch, length, PPM, WORST_CORNER_HZ, locked);
+      if (!locked) return;
+      read_ok(env, REG_SETTLE_DWELL, settle);
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+      env.wait_cycles(FREQUENCY_SETTLE_SYMBOLS);
+      zero_train(env, watch, 1, "settle dwell");
+
+      // Train of runs once decimation applies
+      while (env.cycle() - watch.lock_rise < longint'(settle[DWELL_W-1:0]) +
+             longint'(LOCK_SETTLE_SYMBOLS))
+        env.wait_cycles(256);
+      report_status(env, "after the settle dwell");
+      zero_train(env, watch, ZERO_RUNS, "decimated");
+
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "IRQ_STATUS 0x%03h, %0d lock falls", events[IRQ_W-1:0], watch.lock_falls));
+      if (events[IRQ_SIGNAL_LOST] || events[IRQ_RETRAIN] || watch.lock_falls != 0)
+        env.error("signal loss, retrain or lock loss over the runs at level 0");
+    endtask
+
+    // Inject runs at 0 one after the other and check every decision through them
+    static task zero_train(amq_env env, amq_monitor watch, int runs, string tag);
+      longint at_symbol;
+      longint pi_before;
+      longint start;
+      watch.start_decisions();
+      env.wait_cycles(RUN_LEAD_SYMBOLS);
+      start = watch.latest;
+      pi_before = watch.pi_at(start);
+      for (int run = 0; run < runs; run++) begin
+        at_symbol = env.plant.tx.symbols_sent() + 16;
+        env.plant.tx.inject_run(at_symbol, LONGEST_RUN, 0);
+        while (env.plant.tx.symbols_sent() < at_symbol + longint'(LONGEST_RUN) + 2)
+          env.wait_cycles(64);
+        env.wait_cycles(ZERO_GAP_SYMBOLS);
+      end
+      env.wait_cycles(RUN_TAIL_SYMBOLS);
+      watch.stop_decisions();
+      env.note($sformatf(
+               "%s: %0d runs at 0 of %0d symbols, %0d decisions, %0d errors, PI moved %0d codes, ramp %.1f",
+               tag,
+               runs,
+               LONGEST_RUN,
+               watch.board.checked,
+               watch.board.errors(),
+               watch.pi_at(watch.latest) - pi_before,
+               pi_ramp(200.0, watch.latest - start)
+               ));
+      if (env.plant.tx.runs_sent < longint'(runs)) env.error($sformatf("%s: runs not sent", tag));
+      if (watch.board.errors() != 0) report_decision_errors(env, tag, watch.board);
+    endtask
+
+    // Two tones keyed next to a live link in TRACK
+    //
+    // Until the cells lock, about a quarter of the decisions can be wrong, which the activity
+    // check must ride out. Lock must hold throughout, and the decisions must be clean once the
+    // tones are cancelled.
+    static task tones_live(amq_env env, string length);
+      amq_monitor watch = new(env);
+      logic [31:0] events;
+      longint keyed;
+      longint next_report;
+      real power;
+      real amplitude;
+      int errors_seen;
+      bit locked;
+
+      env.note($sformatf("two tones keyed next to a live link, %s cable", length));
+      link_up(env, watch, length, 0.0, TRANSFORMER_NOMINAL_HZ, locked);
+      if (!locked) return;
+      env.wait_cycles(LOCK_SETTLE_SYMBOLS);
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+      // Two tones, each 6 dB below the received signal
+      power = line_power(env, LOCK_SETTLE_SYMBOLS);
+      amplitude = $sqrt(power / 2.0);
+      void'(env.plant.add_tone(amplitude, DEAD_TONE0_HZ, 0.0, env.plant.clock.now_ns));
+      void'(env.plant.add_tone(amplitude, DEAD_TONE1_HZ, 0.0, env.plant.clock.now_ns));
+      keyed = env.cycle();
+      env.note($sformatf(
+               "tones of %.4f V keyed at %.1f and %.1f MHz",
+               amplitude,
+               DEAD_TONE0_HZ / 1.0e6,
+               DEAD_TONE1_HZ / 1.0e6
+               ));
+
+      // Watch lock and the cells
+      watch.start_decisions();
+      next_report = keyed + longint'(PROGRESS_SYMBOLS);
+      while (env.cycle() - keyed < longint'(LIVE_TONE_WATCH) && watch.lock_falls == 0) begin
+        env.wait_cycles(256);
+        if (env.cycle() >= next_report) begin
+          env.note($sformatf(
+                   "%0d symbols after keying: lock %b, tone locks %b %b, MSE %.2f dB, %0d decision errors",
+                   env.cycle() - keyed,
+                   env.dut.lock,
+                   env.dut.tone0_lock,
+                   env.dut.tone1_lock,
+                   port_db(
+                       env
+                   ),
+                   watch.board.errors()
+                   ));
+          next_report += longint'(PROGRESS_SYMBOLS);
+        end
+      end
+      watch.stop_decisions();
+      errors_seen = int'(watch.board.errors());
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "%0d decision errors while the tones were acquired, IRQ_STATUS 0x%03h",
+               errors_seen,
+               events[IRQ_W-1:0]
+               ));
+      if (watch.lock_falls != 0 || !watch.lock_now)
+        env.error($sformatf("lock fell %0d symbols after the tones were keyed", watch.lock_fall - keyed
+                  ));
+      if (events[IRQ_SIGNAL_LOST] || events[IRQ_RETRAIN])
+        env.error($sformatf("IRQ_STATUS 0x%03h with tones next to a live link", events[IRQ_W-1:0]));
+      if (watch.lock_falls != 0) return;
+      check_span(env, watch, TRAFFIC_SYMBOLS, "tones cancelled");
     endtask
 
     // Software restart in TRACK
@@ -1295,6 +1484,17 @@ package amq_tests_loops_pkg;
       "loops_dead_cable_tones_early": amq_loops_tests::dead_cable_tones(env, 0);
       "loops_pga_step": amq_loops_tests::pga_step(env);
       "loops_amplitude_step": amq_loops_tests::amplitude_step(env);
+      "loops_amplitude_step_10m_m1p5": amq_loops_tests::amplitude_step(env, "10m", -1.5);
+      "loops_amplitude_step_10m_p3": amq_loops_tests::amplitude_step(env, "10m", 3.0);
+      "loops_amplitude_step_10m_m3": amq_loops_tests::amplitude_step(env, "10m", -3.0);
+      "loops_amplitude_step_100m_p1p5": amq_loops_tests::amplitude_step(env, "100m", 1.5);
+      "loops_amplitude_step_100m_m1p5": amq_loops_tests::amplitude_step(env, "100m", -1.5);
+      "loops_amplitude_step_100m_p3": amq_loops_tests::amplitude_step(env, "100m", 3.0);
+      "loops_amplitude_step_100m_m3": amq_loops_tests::amplitude_step(env, "100m", -3.0);
+      "loops_dead_cable_tones_uncancelled": amq_loops_tests::dead_cable_tones(env, 0, 0);
+      "loops_zero_run_10m": amq_loops_tests::zero_runs(env, "10m");
+      "loops_zero_run_100m": amq_loops_tests::zero_runs(env, "100m");
+      "loops_tones_live_100m": amq_loops_tests::tones_live(env, "100m");
       "loops_restart": amq_loops_tests::restart(env);
       "loops_reset_track": amq_loops_tests::reset_track(env);
       "loops_latency": amq_loops_tests::latency(env);

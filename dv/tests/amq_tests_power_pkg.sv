@@ -28,6 +28,37 @@ package amq_tests_power_pkg;
   localparam int LIVE_TAPS_MAX = 9;
   localparam longint UPDATE_SPACING = 16;
 
+  // Power target runs: the policy with the reset values takes well under this from TRACK, and
+  // the decisions are checked over a million symbols after it ends
+  localparam int POLICY_TIMEOUT = 400_000;
+  localparam int TARGET_SYMBOLS = 1_048_576;
+
+  // Strobes in a row spaced more than one symbol apart that show the decimation in force
+  localparam int DECIMATED_STROBES = 4;
+
+  // 100 m figures with the policy ended, and the bursts that the policy must outlast
+  localparam int POLICY_CONVERGE = 250_000;
+  localparam int ACCURACY_100M_SYMBOLS = 100_000;
+  localparam int SER_100M_SYMBOLS = 2_000_000;
+  localparam int BURST_SPACING = 2_600;
+  localparam int BURST_RUN_SYMBOLS = 2_000_000;
+  localparam real POLICY_BURST_AMPLITUDE = 2.0;
+
+  // Tone that fails a step: 18 dB below the received signal, with acquisition off so that no
+  // cell takes it and pauses the policy
+  localparam real FAIL_TONE_DB = -18.0;
+  localparam real FAIL_TONE_HZ = 9.7e6;
+  localparam int FAIL_TONE_MARGIN = 256;
+  localparam int MSE_REFERENCE_SYMBOLS = 4_096;
+  localparam int MSE_RECOVERY_SYMBOLS = 4_096;
+
+  // Registers of the stepwise policy, by address, because their fields differ between maps
+  localparam logic [APB_ADDR_W-1:0] PRUNE_GUARD_ADDRESS = 12'h268;
+  localparam logic [APB_ADDR_W-1:0] PRUNE_READAPT_ADDRESS = 12'h26C;
+  localparam logic [APB_ADDR_W-1:0] PRUNE_SETTLE_ADDRESS = 12'h270;
+  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
+  localparam logic [EQ_TAPS-1:0] ALL_LIVE = '1;
+
   // Shortened policy for the window tests, and a threshold that suits the gain code at which
   // the AGC settles on the 10 m cable
   localparam int QUICK_SETTLE = 8_192;
@@ -114,6 +145,19 @@ package amq_tests_power_pkg;
     int idle_entries;
     longint idle_cycle;
 
+    // Decimation in force, and the live mask around a failed check and a TRACK exit
+    longint last_strobe;
+    int spaced_strobes;
+    longint decimated_cycle;
+    tap_mask_t mask_after_fail;
+    longint fail_cycle;
+    longint track_exit;
+    tap_mask_t mask_after_exit;
+
+    // Tone cell weight changes, from the tone probes
+    longint weight_changes;
+    int weight_last[CELLS][2];
+
     // Latest cycles, for capture and race checks
     probe_t ring[RING];
     longint ring_cycle[RING];
@@ -142,6 +186,7 @@ package amq_tests_power_pkg;
       live_most = 0;
       live_least = EQ_TAPS;
       mask_mismatches = 0;
+      weight_changes = 0;
     endfunction
 
     function void clear_events();
@@ -160,6 +205,11 @@ package amq_tests_power_pkg;
       window_excluded = 0;
       idle_entries = 0;
       idle_cycle = -1;
+      last_strobe = -1;
+      spaced_strobes = 0;
+      decimated_cycle = -1;
+      fail_cycle = -1;
+      track_exit = -1;
     endfunction
 
     // Take the enables of the cycle that just ended
@@ -183,7 +233,8 @@ package amq_tests_power_pkg;
         level_updates += longint'(sample.level_update);
         blw_updates += longint'(sample.blw_update);
         any_updates += longint'((sample.ffe_update != '0) || (sample.dfe_update != '0) ||
-                                sample.level_update);
+                                sample.level_update || sample.blw_update);
+        weight_changes += longint'(weights_changed());
         live_sum += longint'(live);
         if (live > live_most) live_most = live;
         if (live < live_least) live_least = live;
@@ -221,8 +272,36 @@ package amq_tests_power_pkg;
         idle_cycle = cycle;
       end
 
+      // Follow the strobe spacing in TRACK, and the live mask after a failed check and after
+      // leaving TRACK
+      if (sample.state != ST_TRACK) begin
+        spaced_strobes = 0;
+        decimated_cycle = -1;
+      end else if (sample.strobe) begin
+        if (last_strobe >= 0 && cycle - last_strobe > 1) spaced_strobes++;
+        else spaced_strobes = 0;
+        if (spaced_strobes == DECIMATED_STROBES && decimated_cycle < 0) decimated_cycle = cycle;
+        last_strobe = cycle;
+      end
+      if (sample.check_end && sample.check_fail) fail_cycle = cycle;
+      if (seen && last.check_end && last.check_fail) mask_after_fail = sample.live_mask;
+      if (seen && last.state == ST_TRACK && sample.state != ST_TRACK) track_exit = cycle;
+      if (cycle == track_exit + 1) mask_after_exit = sample.live_mask;
+
       last = sample;
       seen = 1;
+    endfunction
+
+    // Either tone cell's weight changed since the previous cycle
+    local function bit weights_changed();
+      bit changed = 0;
+      int now[2];
+      for (int c = 0; c < CELLS; c++) begin
+        now = '{amq_tests_tone_pkg::probe_weight_re[c], amq_tests_tone_pkg::probe_weight_im[c]};
+        if (now != weight_last[c]) changed = 1;
+        weight_last[c] = now;
+      end
+      return changed;
     endfunction
 
     // Enables of a past cycle, if still held
@@ -456,7 +535,7 @@ package amq_tests_power_pkg;
     // on one symbol in 16, and so may the update strobe. The loops land the update of one strobe
     // in different cycles of their pipelines, so the cycles with any enable are reported only.
     static task measure_power(amq_env env, amq_monitor monitor, int symbols, string tag,
-                              bit check_live = 1);
+                              bit check_live = 1, bit check_cycles = 0);
       logic [31:0] mask;
       real rates[6];
       longint limit;
@@ -513,6 +592,23 @@ package amq_tests_power_pkg;
       if (meter.dfe_updates > limit) env.error($sformatf("%s: DFE updates too often", tag));
       if (meter.level_updates > limit) env.error($sformatf("%s: level updates too often", tag));
       if (meter.blw_updates > limit) env.error($sformatf("%s: BLW updates too often", tag));
+
+      // Cycles with any coefficient enable of the equalizer path, beside the tone cells
+      env.note($sformatf(
+               "%s: cycles with an FFE, DFE, level or BLW enable %.5f (limit %.5f), tone cell weight changes %.5f",
+               tag,
+               meter.rate(meter.any_updates),
+               1.0 / real'(UPDATE_SPACING),
+               meter.rate(meter.weight_changes)
+               ));
+      if (check_cycles && meter.any_updates > limit)
+        env.error($sformatf(
+                  "%s: %0d cycles with a coefficient enable in %0d, more than one in %0d",
+                  tag,
+                  meter.any_updates,
+                  meter.cycles,
+                  UPDATE_SPACING
+                  ));
     endtask
 
     // Threshold of the latest pass, from the first one and the failed checks before it
@@ -578,7 +674,10 @@ package amq_tests_power_pkg;
     endtask
 
     // Power target on the 10 m cable at the reset configuration
-    static task power_10m(amq_env env, string noise_level = "std");
+    //
+    // The live taps and the enables are counted over a million symbols after the policy ends,
+    // with every decision checked.
+    static task power_10m(amq_env env, string noise_level = "std", real ppm = 0.0);
       amq_monitor monitor;
       amq_mmse_file solution;
       logic [31:0] status;
@@ -587,8 +686,9 @@ package amq_tests_power_pkg;
       int gain;
       int class_expected;
 
-      env.note($sformatf("power target, 10m cable, %s noise, reset configuration", noise_level));
-      solution = line_10m(env, 0.0, noise_level);
+      env.note($sformatf(
+               "power target, 10m cable, %s noise, %.0f ppm, reset configuration", noise_level, ppm));
+      solution = line_10m(env, ppm, noise_level);
       if (solution == null) return;
       start_probe(env, monitor);
 
@@ -609,11 +709,324 @@ package amq_tests_power_pkg;
                   class_expected
                   ));
 
-      // Settle dwell, prune pass, its check window and one retry after a failed check
-      wait_policy(env, 32_768 + 3 * 65_536 + 2 * 131_072, done);
+      wait_policy_end(env, POLICY_TIMEOUT, done);
       if (!done) return;
-      compare_prune_set(env, solution, pass_threshold(24, 1));
-      measure_power(env, monitor, MEASURE_SYMBOLS, {"power_10m_", noise_level});
+      note_taps(env);
+      measure_power(env, monitor, TARGET_SYMBOLS, $sformatf("power_10m_%s", noise_level), 1, 1);
+    endtask
+
+    // Wait for the end of the prune policy, which the decimated update strobe shows
+    static task wait_policy_end(amq_env env, int timeout, output bit done);
+      longint start = env.cycle();
+      longint next_report = start + longint'(REPORT_SYMBOLS);
+      done = 0;
+      while (env.cycle() - start < longint'(timeout)) begin
+        env.wait_cycles(STATE_POLL);
+        if (meter.last.state != ST_TRACK) begin
+          env.error($sformatf("left TRACK, state %0d", meter.last.state));
+          return;
+        end
+        if (meter.decimated_cycle >= 0) begin
+          done = 1;
+          env.note($sformatf(
+                   "prune policy ended %0d symbols after TRACK: %0d steps, %0d checks, %0d failed, %0d live taps, mask 0x%07h, MSE %.2f dB",
+                   meter.decimated_cycle - start,
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now(),
+                   meter.last.live_mask,
+                   mse_db(env)
+                   ));
+          return;
+        end
+        if (env.cycle() >= next_report) begin
+          env.note($sformatf(
+                   "policy running: %0d steps, %0d checks, %0d failed, %0d live taps, MSE %.2f dB",
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now(),
+                   mse_db(env)
+                   ));
+          next_report += longint'(REPORT_SYMBOLS);
+        end
+      end
+      env.error($sformatf(
+                "prune policy not ended within %0d symbols: %0d steps, %0d checks, %0d failed",
+                timeout,
+                meter.passes,
+                meter.checks,
+                meter.fails
+                ));
+    endtask
+
+    // Accuracy or SER on 100 m with the reset configuration, measured after the policy ends
+    static task power_100m(amq_env env, bit ser);
+      amq_tests_startup_pkg::line_t line;
+      int symbols = ser ? SER_100M_SYMBOLS : ACCURACY_100M_SYMBOLS;
+
+      env.note($sformatf(
+               "%s on 100m with pruning and decimation at their reset configuration",
+               ser ? "SER" : "accuracy"
+               ));
+      meter = new(env);
+      line = ser ? amq_tests_startup_pkg::amq_startup_tests::standard_line("100m", 200.0) :
+          amq_tests_startup_pkg::amq_startup_tests::standard_line("100m", 0.0, 1.0, 0.0);
+      amq_tests_startup_pkg::amq_startup_tests::accuracy(env, line, symbols, ser, POLICY_CONVERGE);
+      env.note($sformatf(
+               "policy: %0d steps, %0d checks, %0d failed, %0d live taps at the end, decimation from cycle %0d",
+               meter.passes,
+               meter.checks,
+               meter.fails,
+               meter.live_now(),
+               meter.decimated_cycle
+               ));
+      if (meter.decimated_cycle < 0 || meter.decimated_cycle > env.cycle() - longint'(symbols))
+        env.error("the prune policy had not ended when the measurement started");
+    endtask
+
+    // A step that fails its check restores its taps, and the MSE returns to its reference
+    //
+    // A tone keyed in the measure part of the first step's window forces the failure. Tone
+    // acquisition is off, so that no cell takes the tone and pauses the policy, and the tone is
+    // removed at the end of the window.
+    static task failed_step(amq_env env, string length);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      tone interferer;
+      logic [31:0] guard_word;
+      logic [31:0] readapt;
+      logic [31:0] settle;
+      logic [31:0] hold;
+      longint pass_cycle;
+      longint key_at;
+      real reference;
+      real recovered;
+      real guard;
+      real power;
+      real amplitude;
+      bit locked;
+      bit seen;
+      bit done;
+
+      env.note($sformatf("failed prune step, %s cable", length));
+      if (length == "10m") begin
+        solution = line_10m(env);
+        if (solution == null) return;
+      end else if (!setup_line(env, length, 0.0)) begin
+        return;
+      end
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_CTRL, CTRL_RESET_VALUE & ~CTRL_ACQ_EN);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      read_ok(env, PRUNE_GUARD_ADDRESS, guard_word);
+      read_ok(env, PRUNE_READAPT_ADDRESS, readapt);
+      read_ok(env, PRUNE_SETTLE_ADDRESS, settle);
+      read_ok(env, REG_TR_HOLD, hold);
+      guard = real'(guard_word[15:0]) / (2.0 ** MSE_FRAC);
+
+      // First step, with the reference from the MSE port before it
+      wait_pass(env, 1, POLICY_TIMEOUT, seen);
+      if (!seen) return;
+      pass_cycle = meter.pass_cycle;
+      reference = 10.0 ** (monitor.mse_db(pass_cycle - longint'(MSE_REFERENCE_SYMBOLS),
+                                          pass_cycle - 1) / 10.0);
+      env.note($sformatf(
+               "first step: mask 0x%07h to 0x%07h, reference %.2f dB, guard %0d LSB",
+               meter.mask_before_pass,
+               meter.mask_after_pass,
+               to_db(reference),
+               guard_word[15:0]
+               ));
+
+      // Key the tone once the re-adapt and settle parts are over
+      key_at = pass_cycle + longint'(hold[15:0]) + longint'(readapt[19:0]) +
+          longint'(settle[19:0]) + longint'(FAIL_TONE_MARGIN);
+      while (env.cycle() < key_at && meter.checks == 0) env.wait_cycles(16);
+      if (meter.checks != 0) begin
+        env.error($sformatf(
+                  "the step's check ended %0d symbols after the step, before its measure part",
+                  meter.check_cycle - pass_cycle
+                  ));
+        return;
+      end
+      power = line_power_recent(env, MSE_REFERENCE_SYMBOLS);
+      amplitude = $sqrt(2.0 * power * (10.0 ** (FAIL_TONE_DB / 10.0)));
+      interferer = env.plant.add_tone(amplitude, FAIL_TONE_HZ, 0.0, env.plant.clock.now_ns);
+      env.note($sformatf(
+               "tone of %.4f V keyed %0d symbols after the step", amplitude, env.cycle() - pass_cycle
+               ));
+
+      // The check must fail and restore exactly the step's taps
+      wait_check(env, 1, POLICY_TIMEOUT, seen);
+      interferer.off_ns = env.plant.clock.now_ns;
+      if (!seen) return;
+      env.wait_cycles(2);
+      if (meter.fails != 1) begin
+        env.error("the step passed its check with the tone present");
+        return;
+      end
+      env.note($sformatf(
+               "check failed %0d symbols after the step, mask 0x%07h after it",
+               meter.fail_cycle - pass_cycle,
+               meter.mask_after_fail
+               ));
+      if (meter.mask_after_fail != meter.mask_before_pass)
+        env.error($sformatf(
+                  "mask 0x%07h after the failed check, 0x%07h before the step",
+                  meter.mask_after_fail,
+                  meter.mask_before_pass
+                  ));
+
+      // The policy ends, and the MSE comes back to within the guard of the reference
+      wait_policy_end(env, POLICY_TIMEOUT, done);
+      if (!done) return;
+      env.wait_cycles(MSE_RECOVERY_SYMBOLS + MSE_REFERENCE_SYMBOLS);
+      recovered = 10.0 ** (monitor.mse_db(monitor.latest - longint'(MSE_REFERENCE_SYMBOLS) + 1,
+                                          monitor.latest) / 10.0);
+      env.note($sformatf(
+               "after the policy: MSE %.2f dB, reference %.2f dB, limit %.2f dB, %0d steps, mask 0x%07h",
+               to_db(recovered),
+               to_db(reference),
+               to_db(reference + guard),
+               meter.passes,
+               meter.last.live_mask
+               ));
+      if (recovered > reference + guard)
+        env.error($sformatf(
+                  "MSE %.2f dB after the failed step, above the reference %.2f dB plus the guard",
+                  to_db(recovered),
+                  to_db(reference)
+                  ));
+      if (meter.passes != 1 || meter.last.live_mask != meter.mask_before_pass)
+        env.error("the policy went on after the failed step");
+      check_segment(env, monitor, SEGMENT_SYMBOLS, "after the failed step");
+    endtask
+
+    // Line-referred mean square of the latest ADC samples
+    static function real line_power_recent(amq_env env, int span);
+      real sum = 0.0;
+      real value;
+      for (longint c = env.cycle() - longint'(span); c < env.cycle(); c++) begin
+        value = real'(env.plant.sample_code(c)) / ADC_SCALE / env.plant.sample_gain(c);
+        sum += value * value;
+      end
+      return sum / real'(span);
+    endfunction
+
+    // A burst every 2,600 symbols from TRACK on must not keep the policy from ending
+    static task burst_policy(amq_env env);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      burst bursts;
+      logic [31:0] events;
+      longint start;
+      bit locked;
+      bit done;
+
+      env.note("prune policy under a burst every 2,600 symbols, 10m cable");
+      solution = line_10m(env);
+      if (solution == null) return;
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+      bursts = env.plant.add_burst(POLICY_BURST_AMPLITUDE, 1.0e9 / (real'(BURST_SPACING) * SYMBOL_NS),
+                                   40.0, 30.0e6, env.plant.clock.now_ns + 100.0 * SYMBOL_NS);
+      start = env.cycle();
+      env.note($sformatf("bursts of %.1f V every %0d symbols", POLICY_BURST_AMPLITUDE, BURST_SPACING
+               ));
+      wait_policy_end(env, BURST_RUN_SYMBOLS, done);
+      while (env.cycle() - start < longint'(BURST_RUN_SYMBOLS) && meter.last.state == ST_TRACK)
+        env.wait_cycles(REPORT_SYMBOLS);
+      bursts.off_ns = env.plant.clock.now_ns;
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "%0d symbols of bursts: %0d steps, %0d checks, %0d failed, %0d AGC steps, %0d live taps, IRQ_STATUS 0x%03h",
+               env.cycle() - start,
+               meter.passes,
+               meter.checks,
+               meter.fails,
+               meter.agc_steps,
+               meter.live_now(),
+               events[IRQ_W-1:0]
+               ));
+      if (meter.last.state != ST_TRACK || events[IRQ_RETRAIN] || events[IRQ_SIGNAL_LOST])
+        env.error("TRACK left during the bursts");
+    endtask
+
+    // Retrain and cable swap make every tap live again
+    static task unprune(amq_env env, bit swap);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      logic [31:0] mask;
+      longint left_cycle;
+      bit locked;
+      bit done;
+
+      env.note($sformatf("taps unpruned by a %s, 10m cable", swap ? "cable swap" : "retrain"));
+      solution = line_10m(env);
+      if (solution == null) return;
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_ALARM_DWELL, 4_096);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      wait_policy_end(env, POLICY_TIMEOUT, done);
+      if (!done) return;
+      if (meter.live_now() == EQ_TAPS) begin
+        env.error("no tap pruned, so unpruning cannot be seen");
+        return;
+      end
+
+      // Leave TRACK
+      if (swap) begin
+        env.plant.channel.disconnect();
+        env.note("cable pulled");
+      end else begin
+        write_ok(env, REG_MSE_ALARM, 32'h0);
+        env.note("MSE_ALARM lowered to 0");
+      end
+      left_cycle = env.cycle();
+      while (meter.track_exit < left_cycle && env.cycle() - left_cycle < POLICY_TIMEOUT)
+        env.wait_cycles(16);
+      if (meter.track_exit < left_cycle) begin
+        env.error("TRACK not left");
+        return;
+      end
+      read_ok(env, REG_TAP_MASK, mask);
+      env.note($sformatf(
+               "TRACK left for state %0d, mask 0x%07h the cycle after, TAP_MASK 0x%07h",
+               meter.last.state,
+               meter.mask_after_exit,
+               mask[EQ_TAPS-1:0]
+               ));
+      if (meter.mask_after_exit != ALL_LIVE || mask[EQ_TAPS-1:0] != ALL_LIVE)
+        env.error("taps still pruned after leaving TRACK");
+
+      // Relink on the other cable, or after the alarm, with every tap live until the policy
+      if (swap) begin
+        env.wait_cycles(2_048);
+        if (!env.plant.channel.load(env.cable_file("cable_100m"))) return;
+        env.plant.awgn.sigma = SIGMA_STANDARD;
+        env.note("100m cable plugged");
+      end else begin
+        write_ok(env, REG_MSE_ALARM, 32'(CFG_RESET.mse_alarm));
+      end
+      wait_track(env, locked);
+      if (!locked) return;
+      read_ok(env, REG_TAP_MASK, mask);
+      if (mask[EQ_TAPS-1:0] != ALL_LIVE)
+        env.error($sformatf("TAP_MASK 0x%07h at the new TRACK entry", mask[EQ_TAPS-1:0]));
+      check_segment(env, monitor, SEGMENT_SYMBOLS, "relinked");
     endtask
 
     // Power on the 10 m cable with class 0 forced and a threshold for the settled gain
@@ -1687,10 +2100,21 @@ package amq_tests_power_pkg;
   // Test names and their runs
   task automatic run(string name, amq_env env, output bit found);
     found = 1'b1;
-    case (name)
+    case (seedless(name))
       "power_10m": amq_power_tests::power_10m(env);
       "power_10m_thr": amq_power_tests::power_10m_thr(env);
       "power_10m_quiet": amq_power_tests::power_10m(env, "quiet");
+      "power_10m_m200": amq_power_tests::power_10m(env, "std", -200.0);
+      "power_10m_p200": amq_power_tests::power_10m(env, "std", 200.0);
+      "power_10m_quiet_m200": amq_power_tests::power_10m(env, "quiet", -200.0);
+      "power_10m_quiet_p200": amq_power_tests::power_10m(env, "quiet", 200.0);
+      "power_accuracy_100m": amq_power_tests::power_100m(env, 0);
+      "power_ser_100m": amq_power_tests::power_100m(env, 1);
+      "power_failed_step_10m": amq_power_tests::failed_step(env, "10m");
+      "power_failed_step_100m": amq_power_tests::failed_step(env, "100m");
+      "power_burst_policy": amq_power_tests::burst_policy(env);
+      "power_unprune_retrain": amq_power_tests::unprune(env, 0);
+      "power_unprune_swap": amq_power_tests::unprune(env, 1);
       "power_tone_check": amq_power_tests::power_tone_check(env);
       "power_burst_check": amq_power_tests::power_burst_check(env);
       "latency_prune": amq_power_tests::latency_prune(env);

@@ -480,7 +480,8 @@ package amq_tests_startup_pkg;
     endtask
 
     // Converged slicer MSE against the SciPy bound on the same channel and noise
-    static task accuracy(amq_env env, line_t line, int symbols, bit count_errors);
+    static task accuracy(amq_env env, line_t line, int symbols, bit count_errors,
+                         int converge_symbols = CONVERGE_SYMBOLS);
       amq_monitor probe = new(env);
       amq_mmse_file bound;
       result_t result;
@@ -507,9 +508,9 @@ package amq_tests_startup_pkg;
       if (!locked) return;
 
       // Converge through the settle dwell and the prune check
-      env.note($sformatf("converging for %0d symbols", CONVERGE_SYMBOLS));
+      env.note($sformatf("converging for %0d symbols", converge_symbols));
       falls = probe.lock_falls;
-      env.wait_cycles(CONVERGE_SYMBOLS);
+      env.wait_cycles(converge_symbols);
       read_ok(env, REG_GAIN_PHASE, gain_phase);
       read_ok(env, REG_TAP_MASK, tap_mask);
       live = live_taps(tap_mask);
@@ -711,7 +712,7 @@ package amq_tests_startup_pkg;
   // Test names and their runs
   task automatic run(string name, amq_env env, output bit found);
     found = 1'b1;
-    case (name)
+    case (seedless(name))
       "startup_1m_m200":
       amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", -200.0));
       "startup_1m_0": amq_startup_tests::startup(env, amq_startup_tests::standard_line("1m", 0.0));
@@ -751,6 +752,23 @@ package amq_tests_startup_pkg;
       "startup_100m_m200_amp95":
       amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", -200.0, 0.95),
                                  PHASE_SETTLE_SYMBOLS);
+      "startup_100m_m200_amp105":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", -200.0, 1.05),
+                                 PHASE_SETTLE_SYMBOLS);
+      "startup_100m_p200_amp95":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", 200.0, 0.95),
+                                 PHASE_SETTLE_SYMBOLS);
+      "startup_100m_p200_amp105":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("100m", 200.0, 1.05),
+                                 PHASE_SETTLE_SYMBOLS);
+      "startup_10m_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("10m", 200.0));
+      "startup_30mk_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("30m_ks115d80", -200.0));
+      "startup_90mk_m200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("90m_ks115d80", -200.0));
+      "startup_90mk_p200":
+      amq_startup_tests::startup(env, amq_startup_tests::standard_line("90m_ks115d80", 200.0));
       "accuracy_100m":
       amq_startup_tests::accuracy(env, amq_startup_tests::standard_line("100m", 0.0, 1.0, 0.0),
                                   ACCURACY_SYMBOLS, 0);

@@ -106,7 +106,9 @@ not fail `make ci`, and below.
 
 | Item | Reason |
 | --- | --- |
-| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` | Power target missed: 13 to 18 of 26 taps stay live on 10 m (limit 9). The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
+| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr` and the seeds and offsets of `top/power_10m*` | Power target missed: 13 to 26 of 26 taps stay live on 10 m (limit 9) at -200, 0 and +200 ppm. The prune threshold does not follow the preset gain, and at the tracking step the remaining taps do not re-adapt within the check window, so deeper passes fail their own check. |
+| `top/power_failed_step_10m`, `top/power_failed_step_100m` | The prune check window has no re-adapt, settle and measure parts, so a failed step cannot be forced in its measure part. |
+| `top/power_unprune_swap` | After a swap from 10 m to 100 m (one seed) the link does not reach TRACK, the marginal BLIND acquisition on 100 m. |
 | `top/startup_100m_m200_amp95` | Startup target missed on 100 m at -200 ppm and -5 % amplitude: timing does not hold the offset in BLIND, all four presets time out and the link does not lock within 250,000 symbols. On 100 m, BLIND acquisition is marginal on other seeds too (4,900 to 43,000 symbols): during phase slips the frequency register drifts to the wrong sign. A stronger proportional step in the acquisition gear helps but fixes no seed set completely, so the reset gains are unchanged. |
 | `top/tone_target_100m_s2` | Interference target missed on one 100 m seed (22.5 and 21.5 dB): a prune pass during the cancellation costs about 12 dB for 8,000 symbols. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner is not cancelled: cells lock near DC where no tone is, and one locks to the DC of a long run. |
@@ -114,13 +116,13 @@ not fail `make ci`, and below.
 | `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
 | `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
 | `top/tone_am_bursts_s2` | Amplitude-modulated tones with bursts (second seed): one tone gets no cell and the other reaches 18.2 dB. |
-| `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early` | A dead cable with two tones reaches TRACK: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
-| `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for 11,000 symbols, and 69 decisions are wrong. |
+| `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early`, `top/loops_dead_cable_tones_uncancelled` | A dead cable with two tones reaches TRACK, or ends in a retrain instead of signal loss: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
+| `top/loops_amplitude_step` and the 3 dB and 100 m steps of `top/loops_amplitude_step_*` | A far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer, and 69 to 7,906 decisions are wrong. A -3 dB step on 100 m costs 5,346 decisions with no handover. |
+| `top/loops_zero_run_10m` | A 1,024-symbol run at level 0 on 10 m is taken for signal loss, because the signal detect windows inside the run span `SD_DWELL` (1,024 symbols). |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
 | Update rate counted by cycle | Every coefficient update belongs to a strobe symbol, one in 16. The FFE, DFE and level updates of one strobe land in different cycles, so counting the cycles in which any coefficient register changes gives 0.109 per cycle. |
 | `make mutants` | 26 of the 30 planted faults are killed. M04 is proved equivalent with eqy; M09 and M21 look equivalent but their proofs do not finish, and M24 differs only where the specification and the design disagree on when the settle dwell counts, so three rows are waived where the rule allows two. The target is not part of `make ci` yet. |
 | Timing loop clipping | The integral and proportional steps are clipped before they are added, so from the opposite bound a large step lands short of the bound that saturating the sum would give. It shows only with KI at about 6 or less, not with the reset gains. Found by `top/tr_integral_clip`. |
 | `make pnr` | Layout, routed timing at both corners, equivalence of the routed netlist and the netlist simulation from X have not been run. |
-| Long run at level 0 | The plant injects long runs at +1 and -1 only, so a run held at the 0 level is not tested. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
 | Coverage of function returns | Verilator does not count branches that end in a `return` from a function, so `make coverage` leaves them out; without that exclusion branches read 89.4 %. |
