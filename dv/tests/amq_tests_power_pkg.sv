@@ -33,8 +33,10 @@ package amq_tests_power_pkg;
   localparam int POLICY_TIMEOUT = 400_000;
   localparam int TARGET_SYMBOLS = 1_048_576;
 
-  // Strobes in a row spaced more than one symbol apart that show the decimation in force
+  // Strobes in a row spaced more than one symbol apart that show the decimation in force,
+  // and the distances from a strobe that the enable report tells apart
   localparam int DECIMATED_STROBES = 4;
+  localparam int STROBE_LAGS = 17;
 
   // 100 m figures with the policy ended, and the bursts that the policy must outlast
   localparam int POLICY_CONVERGE = 250_000;
@@ -154,6 +156,9 @@ package amq_tests_power_pkg;
     longint track_exit;
     tap_mask_t mask_after_exit;
 
+    // Enables by their distance from the latest strobe: FFE, DFE, level and BLW
+    longint lag_counts[4][STROBE_LAGS];
+
     // Tone cell weight changes, from the tone probes
     longint weight_changes;
     int weight_last[CELLS][2];
@@ -187,6 +192,7 @@ package amq_tests_power_pkg;
       live_least = EQ_TAPS;
       mask_mismatches = 0;
       weight_changes = 0;
+      foreach (lag_counts[i, k]) lag_counts[i][k] = 0;
     endfunction
 
     function void clear_events();
@@ -283,6 +289,7 @@ package amq_tests_power_pkg;
         if (spaced_strobes == DECIMATED_STROBES && decimated_cycle < 0) decimated_cycle = cycle;
         last_strobe = cycle;
       end
+      if (counting) count_lags(cycle, sample);
       if (sample.check_end && sample.check_fail) fail_cycle = cycle;
       if (seen && last.check_end && last.check_fail) mask_after_fail = sample.live_mask;
       if (seen && last.state == ST_TRACK && sample.state != ST_TRACK) track_exit = cycle;
@@ -290,6 +297,24 @@ package amq_tests_power_pkg;
 
       last = sample;
       seen = 1;
+    endfunction
+
+    // File each enable under its distance from the latest strobe
+    local function void count_lags(longint cycle, probe_t sample);
+      int lag = (last_strobe < 0) ? STROBE_LAGS - 1 : int'(cycle - last_strobe);
+      bit enables[4];
+      if (lag > STROBE_LAGS - 1 || lag < 0) lag = STROBE_LAGS - 1;
+      enables = '{sample.ffe_update != '0, sample.dfe_update != '0, sample.level_update,
+                  sample.blw_update};
+      foreach (enables[i]) if (enables[i]) lag_counts[i][lag]++;
+    endfunction
+
+    // Enables of one loop by strobe distance, for the report
+    function string lag_text(int loop);
+      string text = "";
+      for (int k = 0; k < STROBE_LAGS; k++)
+        if (lag_counts[loop][k] != 0) text = {text, $sformatf(" %0d:%0d", k, lag_counts[loop][k])};
+      return (text == "") ? " none" : text;
     endfunction
 
     // Either tone cell's weight changed since the previous cycle
@@ -601,6 +626,15 @@ package amq_tests_power_pkg;
                1.0 / real'(UPDATE_SPACING),
                meter.rate(meter.weight_changes)
                ));
+      env.note($sformatf(
+               "%s: enables by cycles after the strobe (the last column %0d or more): FFE%s, DFE%s, level%s, BLW%s",
+               tag,
+               STROBE_LAGS - 1,
+               meter.lag_text(0),
+               meter.lag_text(1),
+               meter.lag_text(2),
+               meter.lag_text(3)
+               ));
       if (check_cycles && meter.any_updates > limit)
         env.error($sformatf(
                   "%s: %0d cycles with a coefficient enable in %0d, more than one in %0d",
@@ -885,7 +919,15 @@ package amq_tests_power_pkg;
       // The policy ends, and the MSE comes back to within the guard of the reference
       wait_policy_end(env, POLICY_TIMEOUT, done);
       if (!done) return;
-      env.wait_cycles(MSE_RECOVERY_SYMBOLS + MSE_REFERENCE_SYMBOLS);
+      for (int waited = 0; waited < MSE_RECOVERY_SYMBOLS + MSE_REFERENCE_SYMBOLS; waited += 1024) begin
+        env.wait_cycles(1024);
+        env.note($sformatf(
+                 "%0d symbols after the policy: MSE port %.2f dB over the last 1,024, %0d live taps",
+                 waited + 1024,
+                 monitor.mse_db(monitor.latest - 1023, monitor.latest),
+                 meter.live_now()
+                 ));
+      end
       recovered = 10.0 ** (monitor.mse_db(monitor.latest - longint'(MSE_REFERENCE_SYMBOLS) + 1,
                                           monitor.latest) / 10.0);
       env.note($sformatf(
