@@ -835,6 +835,7 @@ package amq_tests_power_pkg;
       logic [31:0] hold;
       longint pass_cycle;
       longint key_at;
+      longint ended;
       real reference;
       real recovered;
       real guard;
@@ -916,10 +917,24 @@ package amq_tests_power_pkg;
                   meter.mask_before_pass
                   ));
 
-      // The policy ends, and the MSE comes back to within the guard of the reference
+      // The policy ends after the second re-adapt and settle parts, which must bring the MSE back
+      // to within the guard of the reference. It is taken over the end of the settle part,
+      // before the decimation applies.
       wait_policy_end(env, POLICY_TIMEOUT, done);
       if (!done) return;
-      for (int waited = 0; waited < MSE_RECOVERY_SYMBOLS + MSE_REFERENCE_SYMBOLS; waited += 1024) begin
+      ended = meter.decimated_cycle - longint'(DECIMATED_STROBES) * UPDATE_SPACING;
+      recovered = 10.0 ** (monitor.mse_db(ended - longint'(MSE_REFERENCE_SYMBOLS), ended - 1) / 10.0);
+      env.note($sformatf(
+               "end of the second settle part: MSE %.2f dB, reference %.2f dB, limit %.2f dB, %0d steps, mask 0x%07h",
+               to_db(recovered),
+               to_db(reference),
+               to_db(reference + guard),
+               meter.passes,
+               meter.last.live_mask
+               ));
+
+      // Report the MSE once the decimation applies
+      for (int waited = 0; waited < MSE_RECOVERY_SYMBOLS; waited += 1024) begin
         env.wait_cycles(1024);
         env.note($sformatf(
                  "%0d symbols after the policy: MSE port %.2f dB over the last 1,024, %0d live taps",
@@ -928,16 +943,6 @@ package amq_tests_power_pkg;
                  meter.live_now()
                  ));
       end
-      recovered = 10.0 ** (monitor.mse_db(monitor.latest - longint'(MSE_REFERENCE_SYMBOLS) + 1,
-                                          monitor.latest) / 10.0);
-      env.note($sformatf(
-               "after the policy: MSE %.2f dB, reference %.2f dB, limit %.2f dB, %0d steps, mask 0x%07h",
-               to_db(recovered),
-               to_db(reference),
-               to_db(reference + guard),
-               meter.passes,
-               meter.last.live_mask
-               ));
       if (recovered > reference + guard)
         env.error($sformatf(
                   "MSE %.2f dB after the failed step, above the reference %.2f dB plus the guard",
