@@ -93,11 +93,6 @@ package amq_test_lib_pkg;
     endfunction
   endclass
 
-  // Check of one cycle that a test adds to the monitor
-  virtual class amq_cycle_check;
-    pure virtual function void step(longint cycle);
-  endclass
-
   // Monitor that takes the slicer broadcast
   typedef class amq_monitor;
   amq_monitor current_monitor;
@@ -108,7 +103,6 @@ package amq_test_lib_pkg;
     amq_rx_model model;
     amq_scoreboard board;
     slicer_stats slicer;
-    amq_cycle_check checks[$];
     bit feeding;
 
     // Decision errors at the specified latency, by decision port cycle
@@ -314,7 +308,6 @@ package amq_test_lib_pkg;
       end
 
       if (measuring) measure_phase(cycle);
-      foreach (checks[i]) checks[i].step(cycle);
       latest = cycle;
     endfunction
 
