@@ -554,6 +554,29 @@ package amq_tests_power_pkg;
                 ));
     endtask
 
+    // Wait for a passing check after a failed one, or for the decimated strobe that follows the
+    // second settle part when a failed step ends the policy
+    static task wait_retry_or_end(amq_env env, int timeout, output bit done);
+      longint start = env.cycle();
+      done = 0;
+      while (env.cycle() - start < longint'(timeout)) begin
+        env.wait_cycles(STATE_POLL);
+        if (meter.checks > meter.fails || meter.decimated_cycle > meter.fail_cycle) begin
+          done = 1;
+          env.note($sformatf(
+                   "policy settled: %0d passes, %0d checks, %0d failed, %0d live taps",
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now()
+                   ));
+          return;
+        end
+      end
+      env.error($sformatf(
+                "neither a passing check nor the end of the policy within %0d symbols", timeout));
+    endtask
+
     // Count live taps and update enables over a run, and check the targets
     //
     // The rate target is taken per loop: each of the FFE, DFE, level and BLW enables may be high
@@ -1275,8 +1298,8 @@ package amq_tests_power_pkg;
         check_segment(env, monitor, SEGMENT_SYMBOLS, "restored");
       end
 
-      // Retries with a lower threshold until a check passes
-      wait_policy(env, 8 * 3 * WINDOW, done);
+      // Retries until a check passes, or the end of the policy after the failed step
+      wait_retry_or_end(env, 8 * 3 * WINDOW, done);
       if (!done) return;
       check_segment(env, monitor, SEGMENT_SYMBOLS, "final pass");
     endtask
