@@ -32,6 +32,7 @@ package amq_tests_power_pkg;
   // the decisions are checked over a million symbols after it ends
   localparam int POLICY_TIMEOUT = 400_000;
   localparam int TARGET_SYMBOLS = 1_048_576;
+  localparam int LONG_REPORT_SYMBOLS = 131_072;
 
   // Strobes in a row spaced more than one symbol apart that show the decimation in force,
   // and the distances from a strobe that the enable report tells apart
@@ -451,9 +452,17 @@ package amq_tests_power_pkg;
     static task check_segment(amq_env env, amq_monitor monitor, int symbols, string tag,
                               longint allowed_errors = 0);
       amq_scoreboard board = monitor.board;
+      int step;
       board.clear();
       board.start();
-      env.wait_cycles(symbols);
+      for (int done = 0; done < symbols; done += step) begin
+        step = (symbols - done < LONG_REPORT_SYMBOLS) ? symbols - done : LONG_REPORT_SYMBOLS;
+        env.wait_cycles(step);
+        if (symbols > LONG_REPORT_SYMBOLS)
+          env.note($sformatf(
+                   "%s: %0d decisions, %0d errors, MSE %.2f dB", tag, board.checked, board.errors(),
+                   mse_db(env)));
+      end
       board.stop();
       board.report(tag);
       if (board.checked < longint'(symbols) - 64)
@@ -1014,8 +1023,15 @@ package amq_tests_power_pkg;
       env.note($sformatf("bursts of %.1f V every %0d symbols", POLICY_BURST_AMPLITUDE, BURST_SPACING
                ));
       wait_policy_end(env, BURST_RUN_SYMBOLS, done);
-      while (env.cycle() - start < longint'(BURST_RUN_SYMBOLS) && meter.last.state == ST_TRACK)
-        env.wait_cycles(REPORT_SYMBOLS);
+      while (env.cycle() - start < longint'(BURST_RUN_SYMBOLS) && meter.last.state == ST_TRACK) begin
+        env.wait_cycles(LONG_REPORT_SYMBOLS);
+        env.note($sformatf(
+                 "%0d symbols of bursts, %0d live taps, MSE %.2f dB",
+                 env.cycle() - start,
+                 meter.live_now(),
+                 mse_db(env)
+                 ));
+      end
       bursts.off_ns = env.plant.clock.now_ns;
       read_ok(env, REG_IRQ_STATUS, events);
       env.note($sformatf(
