@@ -152,6 +152,7 @@ package amq_tests_power_pkg;
     longint last_strobe;
     int spaced_strobes;
     longint decimated_cycle;
+    bit decimated_at_check;
     tap_mask_t mask_after_fail;
     longint fail_cycle;
     longint track_exit;
@@ -215,6 +216,7 @@ package amq_tests_power_pkg;
       last_strobe = -1;
       spaced_strobes = 0;
       decimated_cycle = -1;
+      decimated_at_check = 0;
       fail_cycle = -1;
       track_exit = -1;
     endfunction
@@ -291,6 +293,7 @@ package amq_tests_power_pkg;
         last_strobe = cycle;
       end
       if (counting) count_lags(cycle, sample);
+      if (sample.check_end) decimated_at_check = (spaced_strobes > 0);
       if (sample.check_end && sample.check_fail) fail_cycle = cycle;
       if (seen && last.check_end && last.check_fail) mask_after_fail = sample.live_mask;
       if (seen && last.state == ST_TRACK && sample.state != ST_TRACK) track_exit = cycle;
@@ -316,6 +319,17 @@ package amq_tests_power_pkg;
       for (int k = 0; k < STROBE_LAGS; k++)
         if (lag_counts[loop][k] != 0) text = {text, $sformatf(" %0d:%0d", k, lag_counts[loop][k])};
       return (text == "") ? " none" : text;
+    endfunction
+
+    // The policy has settled after its checks
+    //
+    // A design that decimates during its check windows ends the policy at the first passing
+    // check. One that keeps decimation 1 until the policy ends shows the end by the decimated
+    // strobe after the latest check.
+    function bit policy_settled();
+      if (checks == 0) return 0;
+      if (decimated_at_check) return checks > fails;
+      return decimated_cycle > check_cycle;
     endfunction
 
     // Either tone cell's weight changed since the previous cycle
@@ -531,7 +545,7 @@ package amq_tests_power_pkg;
       env.error($sformatf("no end of check window %0d within %0d symbols", count, timeout));
     endtask
 
-    // Wait until the prune policy has a passing check, or give up
+    // Wait until the prune policy has settled after its checks, or give up
     static task wait_policy(amq_env env, int timeout, output bit done);
       longint start = env.cycle();
       done = 0;
@@ -541,7 +555,7 @@ package amq_tests_power_pkg;
           env.error($sformatf("left TRACK, state %0d", meter.last.state));
           return;
         end
-        if (meter.checks > meter.fails) begin
+        if (meter.policy_settled()) begin
           done = 1;
           env.note($sformatf(
                    "prune policy done: %0d passes, %0d checks, %0d failed, %0d live taps, mask 0x%07h",
