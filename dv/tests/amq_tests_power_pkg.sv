@@ -1217,9 +1217,11 @@ package amq_tests_power_pkg;
       localparam real EDGE_RATE = 40.0e3;
       localparam real BURST_AMPLITUDE = 5.0;
       localparam int ERRORS_PER_EDGE = 4;
+      localparam int SETTLE_PART = 1;
       amq_monitor monitor;
       amq_mmse_file solution;
       burst bursts;
+      longint expected;
       bit locked;
       bit seen;
       real first_ns;
@@ -1234,7 +1236,7 @@ package amq_tests_power_pkg;
       solution = line_10m(env);
       if (solution == null) return;
       start_probe(env, monitor);
-      link_quick(env, WINDOW, 16_384, QUICK_THRESHOLD, locked);
+      link_quick(env, WINDOW, SETTLE_PART, QUICK_THRESHOLD, locked);
       if (!locked) return;
 
       // Clipped burst samples must not step the AGC, which would void the window, and the
@@ -1280,8 +1282,12 @@ package amq_tests_power_pkg;
       if (meter.window_excluded < edges)
         env.error($sformatf("%0d symbols excluded for %0d burst edges", meter.window_excluded, edges
                   ));
-      if (clean < longint'(WINDOW) - 1 || clean > longint'(WINDOW) + 1)
-        env.error($sformatf("check after %0d clean symbols, the window is %0d", clean, WINDOW));
+      // A window at decimation 1 runs its settle and measure parts after the re-adapt part, and
+      // the widest guard sets the shortest measure part
+      expected = longint'(WINDOW);
+      if (!meter.decimated_at_check) expected += longint'(SETTLE_PART + 2 ** int'(GUARD_WIDEST[19:16]));
+      if (clean < expected - 1 || clean > expected + 1)
+        env.error($sformatf("check after %0d clean symbols, the window is %0d", clean, expected));
       if (meter.fails != 0) env.error("check failed with the widest guard");
       if (meter.live_now() > LIVE_TAPS_MAX)
         env.error($sformatf("%0d live taps after the check", meter.live_now()));
