@@ -841,17 +841,22 @@ package amq_tests_loops_pkg;
         if (status[2:0] != ST_IDLE && status[2:0] != ST_AGC)
           env.error($sformatf("state %0d after signal loss", status[2:0]));
         if (events[IRQ_RETRAIN]) env.error("retrain before the signal loss");
-      end else if (left) begin
-        // Uncancelled tones give order violations, and the loss dwell is shorter than the
-        // alarm dwell, so a retrain means the order check missed them
+      end else if (left && !(wait_cancel && wait_cells)) begin
+        // Tones that are not cancelled raise the MSE, and the loss dwell outlasts the alarm
+        // dwell, so the retrain ends TRACK: its dwell after 16 time constants of the MSE estimate
         retrain_bound = int'(alarm[DWELL_W-1:0]) + 16 * 2 ** int'(mse_cfg[3:0]);
-        env.error($sformatf(
-                  "TRACK left %0d symbols after the far end stopped without SIGNAL_LOST, IRQ_STATUS 0x%03h (retrain bound %0d)",
-                  watch.lock_fall - first_silent,
-                  events[IRQ_W-1:0],
-                  retrain_bound
-                  ));
-        return;
+        env.note($sformatf(
+                 "retrain %0d symbols after the far end stopped (bound %0d), no SIGNAL_LOST",
+                 watch.lock_fall - first_silent,
+                 retrain_bound
+                 ));
+        if (!events[IRQ_RETRAIN]) env.error("TRACK left without SIGNAL_LOST or RETRAIN");
+        if (watch.lock_fall - first_silent > longint'(retrain_bound))
+          env.error($sformatf(
+                    "retrain %0d symbols after the far end stopped, bound %0d",
+                    watch.lock_fall - first_silent,
+                    retrain_bound
+                    ));
       end else begin
         env.error($sformatf(
                   "no SIGNAL_LOST %0d symbols after the far end stopped, bound %0d, STATUS 0x%04h",

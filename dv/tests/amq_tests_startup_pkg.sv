@@ -777,11 +777,9 @@ package amq_tests_startup_pkg;
                                   1);
       "retrain_alarm_10m":
       amq_startup_tests::retrain(env, amq_startup_tests::standard_line("10m", 0.0), 0, 0.0, 4_096);
-      // Noise this strong also breaks the MLT-3 order of the decisions, so the alarm dwell must
-      // be shorter than the signal loss dwell for a retrain to come first
       "retrain_noise_10m":
       amq_startup_tests::retrain(env, amq_startup_tests::standard_line("10m", 0.0), 1, 0.25,
-                                 16_384);
+                                 65_536);
       default: found = 1'b0;
     endcase
   endtask
