@@ -116,7 +116,7 @@ not fail `make ci`, and below.
 | `top/tone_from_start` | Startup on 100 m with a tone present from link start (one seed) does not reach TRACK: spurious handovers in BLIND keep a cell in pull-in and freeze the equalizer. |
 | `top/tone_crossing_s2` | Two tones crossing (second seed): the duplicate rule frees a cell that cancels a real tone. |
 | `top/tone_am_bursts_s2` | Amplitude-modulated tones with bursts (second seed): one tone gets no cell and the other reaches 18.2 dB. |
-| `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early`, `top/loops_dead_cable_tones_uncancelled` | A dead cable with two tones reaches TRACK, or ends in a retrain instead of signal loss: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
+| `top/loops_dead_cable_tones`, `top/loops_dead_cable_tones_early`, `top/loops_dead_cable_tones_uncancelled` | A dead cable with two tones can reach TRACK: the uncancelled tones give enough +1 and -1 decisions to pass the activity check. Counting MLT-3 order violations would catch it. |
 | `top/loops_amplitude_step` and the 3 dB and 100 m steps of `top/loops_amplitude_step_*` | A far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer, and 69 to 7,906 decisions are wrong. A -3 dB step on 100 m costs 5,346 decisions with no handover. |
 | `top/loops_zero_run_10m` | A 1,024-symbol run at level 0 on 10 m is taken for signal loss, because the signal detect windows inside the run span `SD_DWELL` (1,024 symbols). |
 | Reset from power-up | From an unknown power-up state, the reset shift register of the timing unit can force `pi_code` to 0 before its walk has reached 0, a jump in the first reset after power-up. Later resets are not affected. Found by the timing proof of `make formal`, which therefore starts after the first reset. |
