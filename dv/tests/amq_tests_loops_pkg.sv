@@ -36,8 +36,6 @@ package amq_tests_loops_pkg;
 
   // Window of the last BLIND decisions checked against truth
   localparam int BLIND_WINDOW = 2_048;
-  localparam int RING_SIZE = 65_536;
-  localparam longint RING_MASK = longint'(RING_SIZE) - 1;
 
   // Decisions that match truth at L, in BLIND and TRAIN, where a few errors are normal
   localparam real ACQ_MATCH_RATE = 0.99;
@@ -80,6 +78,17 @@ package amq_tests_loops_pkg;
   localparam real DEAD_TONE0_HZ = 9.7e6;
   localparam real DEAD_TONE1_HZ = 23.3e6;
 
+  // Registers of the activity check that a design may lack, read with their error response
+  localparam logic [APB_ADDR_W-1:0] ORDER_LIMIT_ADDRESS = 12'h320;
+  localparam logic [APB_ADDR_W-1:0] LOSS_DWELL_ADDRESS = 12'h324;
+
+  // Runs held at level 0: back-to-back runs with a gap of normal symbols between them
+  localparam int ZERO_RUNS = 4;
+  localparam int ZERO_GAP_SYMBOLS = LONGEST_RUN;
+
+  // Tones keyed next to a live link: watched for twice the loss dwell, then checked clean
+  localparam int LIVE_TONE_WATCH = 100_000;
+
   localparam int STATUS_RUN_FLAG = 10;
   localparam int STATUS_BLW_FAST = 12;
   localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
@@ -104,236 +113,6 @@ package amq_tests_loops_pkg;
     int dfe[DFE_TAPS];
     int level;
   } taps_t;
-
-  // Per-cycle watch of the ports
-  class loops_watch;
-    amq_env env;
-    amq_scoreboard board;
-
-    // Decision errors at the specified latency, by decision port cycle
-    bit keep_errors;
-    longint error_cycles[$];
-    real error_times[$];
-
-    // Edges of lock, irq and dec_valid
-    bit lock_now;
-    longint lock_rise;
-    longint lock_fall;
-    int lock_rises;
-    int lock_falls;
-    bit irq_now;
-    longint irq_rise;
-    bit valid_now;
-    longint valid_rise;
-    int valid_rises;
-
-    // Valid decisions of +1 or -1, and slicer outputs of +1 or -1 out of reset
-    longint outer_decisions;
-    longint outer_symbols;
-
-    // Gain code changes
-    int pga_now;
-    longint pga_change;
-    int pga_changes;
-
-    // Unwrapped PI position by cycle
-    bit pi_known;
-    int pi_last;
-    longint pi_now;
-    longint pi_ring[RING_SIZE];
-
-    // Truth matches at L-1, L and L+1 while dec_valid is low, by cycle
-    byte match_ring[RING_SIZE];
-
-    // MSE port by cycle
-    int mse_ring[RING_SIZE];
-
-    // Latest cycle taken, and consecutive cycles with rst_n low
-    longint latest;
-    int reset_cycles;
-    int reset_faults;
-
-    function new(amq_env test_env);
-      env = test_env;
-      board = new(env.plant);
-      keep_errors = 0;
-      lock_now = 0;
-      lock_rise = -1;
-      lock_fall = -1;
-      lock_rises = 0;
-      lock_falls = 0;
-      irq_now = 0;
-      irq_rise = -1;
-      valid_now = 0;
-      valid_rise = -1;
-      valid_rises = 0;
-      outer_decisions = 0;
-      outer_symbols = 0;
-      pga_now = -1;
-      pga_change = -1;
-      pga_changes = 0;
-      pi_known = 0;
-      pi_now = 0;
-      latest = -1;
-      reset_cycles = 0;
-      reset_faults = 0;
-    endfunction
-
-    task follow();
-      forever begin
-        @(posedge env.dut.clk);
-        step(env.cycle() - 1);
-      end
-    endtask
-
-    // Take the ports of one finished cycle
-    function void step(longint cycle);
-      bit lock_seen = (env.dut.lock === 1'b1);
-      bit irq_seen = (env.dut.irq === 1'b1);
-      bit valid_seen = (env.dut.dec_valid === 1'b1);
-      int slot = int'(cycle & RING_MASK);
-      int code;
-      int change;
-
-      board.check(cycle, env.dut.dec_valid, env.dut.dec_symbol, env.dut.dec_bit);
-      if (valid_seen && env.dut.dec_symbol != 2'b00) outer_decisions++;
-      if (env.dut.rst_n === 1'b1 && env.dut.dec_symbol != 2'b00) outer_symbols++;
-      if (keep_errors && valid_seen && cycle > longint'(LATENCY)) record_error(cycle);
-
-      // Outputs held from the first edge in reset
-      reset_cycles = (env.dut.rst_n === 1'b1) ? 0 : reset_cycles + 1;
-      if (reset_cycles >= 2) begin
-        if (env.dut.lock !== 1'b0 || env.dut.dec_valid !== 1'b0 || env.dut.irq !== 1'b0 ||
-            env.apb.pready !== 1'b0 || env.dut.pga_gain !== PGA_W'(PGA_RESET)) begin
-          if (reset_faults == 0)
-            env.error($sformatf(
-                      "in reset: lock %b dec_valid %b irq %b pready %b pga_gain %0d",
-                      env.dut.lock,
-                      env.dut.dec_valid,
-                      env.dut.irq,
-                      env.apb.pready,
-                      env.dut.pga_gain
-                      ));
-          reset_faults++;
-        end
-      end
-
-      // Record edges
-      if (lock_seen && !lock_now) begin
-        lock_rise = cycle;
-        lock_rises++;
-      end
-      if (!lock_seen && lock_now) begin
-        lock_fall = cycle;
-        lock_falls++;
-      end
-      lock_now = lock_seen;
-      if (irq_seen && !irq_now) irq_rise = cycle;
-      irq_now = irq_seen;
-      if (valid_seen && !valid_now) begin
-        valid_rise = cycle;
-        valid_rises++;
-      end
-      valid_now = valid_seen;
-
-      // Record gain changes
-      if (!$isunknown(env.dut.pga_gain)) begin
-        code = int'(env.dut.pga_gain);
-        if (pga_now >= 0 && code != pga_now) begin
-          pga_change = cycle;
-          pga_changes++;
-        end
-        pga_now = code;
-      end
-
-      // Unwrap the PI code
-      if (!$isunknown(env.dut.pi_code)) begin
-        code   = int'(env.dut.pi_code);
-        change = ((code - pi_last + 192) % 128) - 64;
-        if (pi_known) pi_now += longint'(change);
-        pi_last  = code;
-        pi_known = 1;
-      end
-      pi_ring[slot] = pi_now;
-      mse_ring[slot] = $isunknown(env.dut.mse) ? 'hFFFF : int'(env.dut.mse);
-
-      // Record the slicer output against truth while decisions are invalid
-      match_ring[slot] = 0;
-      if (!valid_seen && env.dut.rst_n === 1'b1 && cycle > longint'(LATENCY) + 2)
-        match_ring[slot] = byte'(truth_matches(cycle));
-      latest = cycle;
-    endfunction
-
-    // Bits 0, 1 and 2 for a match at L-1, L and L+1, bit 3 for a recorded cycle
-    local function int truth_matches(longint cycle);
-      int seen = int'($signed(env.dut.dec_symbol));
-      int flags_found = 8;
-      for (int k = 0; k < 3; k++) begin
-        longint sample = cycle - longint'(LATENCY) + 1 - longint'(k);
-        if (env.plant.truth_symbol(sample) == seen) flags_found |= 1 << k;
-      end
-      return flags_found;
-    endfunction
-
-    local function void record_error(longint cycle);
-      int seen = int'($signed(env.dut.dec_symbol));
-      longint sample = cycle - longint'(LATENCY);
-      int expected = env.plant.truth_symbol(sample);
-      int expected_bit = env.plant.truth_bit(sample);
-      if (seen != expected || int'(env.dut.dec_bit) != expected_bit) begin
-        error_cycles.push_back(cycle);
-        error_times.push_back(env.plant.sample_time(sample));
-      end
-    endfunction
-
-    // Unwrapped PI position at the end of a recent cycle
-    function longint pi_at(longint cycle);
-      if (cycle < 0 || cycle > latest || latest - cycle >= longint'(RING_SIZE)) begin
-        env.error($sformatf("no PI record for cycle %0d", cycle));
-        return 0;
-      end
-      return pi_ring[int'(cycle&RING_MASK)];
-    endfunction
-
-    // Mean of the MSE port over a span of recent cycles, in dB
-    function real mse_db(longint first, longint last);
-      real sum = 0.0;
-      if (first < 0 || last > latest || latest - first >= longint'(RING_SIZE) || last < first) begin
-        env.error($sformatf("no MSE record for cycles %0d to %0d", first, last));
-        return 0.0;
-      end
-      for (longint c = first; c <= last; c++) sum += real'(mse_ring[int'(c&RING_MASK)]);
-      return mse_port_db(sum / real'(last - first + 1));
-    endfunction
-
-    // Match rates at L-1, L and L+1 over the invalid decisions before a cycle
-    function void rates_before(longint cycle, int span, output real rates[3], output int count);
-      int match_count[3] = '{0, 0, 0};
-      count = 0;
-      for (longint c = cycle - longint'(span); c < cycle; c++) begin
-        int flags;
-        if (c < 0) continue;
-        flags = int'(match_ring[int'(c&RING_MASK)]);
-        if (flags == 0) continue;
-        count++;
-        for (int k = 0; k < 3; k++) if ((flags & (1 << k)) != 0) match_count[k]++;
-      end
-      foreach (rates[k]) rates[k] = (count > 0) ? real'(match_count[k]) / real'(count) : 0.0;
-    endfunction
-
-    function void start_decisions();
-      board.clear();
-      board.start();
-      error_cycles.delete();
-      error_times.delete();
-      keep_errors = 1;
-    endfunction
-
-    function void stop_decisions();
-      board.stop();
-      keep_errors = 0;
-    endfunction
-  endclass
 
   // The tests are class methods, so that the simulator compiles each one once instead of
   // copying it into every caller
@@ -368,7 +147,7 @@ package amq_tests_loops_pkg;
     endtask
 
     // Wait for lock on the port, reporting progress
-    static task wait_lock(amq_env env, loops_watch watch, longint since, int timeout,
+    static task wait_lock(amq_env env, amq_monitor watch, longint since, int timeout,
                           output bit locked);
       longint next_report = since + longint'(PROGRESS_SYMBOLS);
       locked = 0;
@@ -389,12 +168,12 @@ package amq_tests_loops_pkg;
     endtask
 
     // Connect the line, reset and reach TRACK
-    static task link_up(amq_env env, loops_watch watch, string length, real ppm, real corner,
+    static task link_up(amq_env env, amq_monitor watch, string length, real ppm, real corner,
                         output bit locked);
       locked = 0;
       if (!setup_line(env, length, ppm, corner)) return;
       fork
-        watch.follow();
+        watch.run();
       join_none
       env.reset(RESET_CYCLES);
       write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);
@@ -403,7 +182,7 @@ package amq_tests_loops_pkg;
     endtask
 
     // Check decisions against truth over a span
-    static task check_span(amq_env env, loops_watch watch, int symbols, string tag);
+    static task check_span(amq_env env, amq_monitor watch, int symbols, string tag);
       watch.start_decisions();
       env.wait_cycles(symbols);
       watch.stop_decisions();
@@ -500,7 +279,7 @@ package amq_tests_loops_pkg;
     // leave the timing loop on its frequency alone and cause no decision error.
     static task long_run(amq_env env, string length);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       bit locked;
 
@@ -527,7 +306,7 @@ package amq_tests_loops_pkg;
       if (watch.lock_falls != 0) env.error($sformatf("lock fell %0d times", watch.lock_falls));
     endtask
 
-    static task one_run(amq_env env, loops_watch watch, int level, real ppm);
+    static task one_run(amq_env env, amq_monitor watch, int level, real ppm);
       logic [31:0] status;
       logic [31:0] holdoff;
       logic [31:0] beta;
@@ -699,7 +478,7 @@ package amq_tests_loops_pkg;
       localparam real LENGTHS_NS[3] = '{20.0, 40.0, 60.0};
       localparam real PERIOD_NS = 1.0e9 / BURST_EDGES_PER_S;
       localparam int SPAN = BURSTS_PER_LENGTH * int'(PERIOD_NS / SYMBOL_NS);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       logic [31:0] status;
       burst source;
@@ -852,7 +631,7 @@ package amq_tests_loops_pkg;
 
     // Cable pulled in TRACK and replaced by another length
     static task cable_swap(amq_env env, string first, string second);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] dwell;
       logic [31:0] window;
       logic [31:0] status;
@@ -917,8 +696,11 @@ package amq_tests_loops_pkg;
     endtask
 
     // Far end silent in TRACK while two cancelled tones remain
-    static task dead_cable_tones(amq_env env, bit wait_cancel = 1);
-      loops_watch watch = new(env);
+    //
+    // The far end stops once both cells cancel the tones, once both have locked, or at once
+    // with the tones uncancelled.
+    static task dead_cable_tones(amq_env env, bit wait_cancel = 1, bit wait_cells = 1);
+      amq_monitor watch = new(env);
       logic [31:0] activity;
       logic [31:0] status;
       logic [31:0] events;
@@ -930,8 +712,11 @@ package amq_tests_loops_pkg;
       real amplitude;
       longint outer;
       int dwell;
+      int loss_dwell;
+      int order_limit;
       int bound;
       int visits[8];
+      int valid_rises;
       bit lost = 0;
       bit left = 0;
       int falls;
@@ -969,6 +754,7 @@ package amq_tests_loops_pkg;
       // Wait for both cells to lock and the MSE to come back near its value without tones
       clean_db = watch.mse_db(watch.latest - longint'(MSE_SPAN), watch.latest);
       for (waited = 0; waited < TONE_CANCEL_TIMEOUT; waited += 256) begin
+        if (!wait_cells) break;
         cancelled = watch.mse_db(watch.latest - longint'(MSE_SPAN), watch.latest) <
             clean_db + TONE_RESIDUAL_DB;
         if (env.dut.tone0_lock === 1'b1 && env.dut.tone1_lock === 1'b1 && (cancelled || !wait_cancel))
@@ -983,17 +769,28 @@ package amq_tests_loops_pkg;
                waited,
                clean_db
                ));
-      if (waited >= TONE_CANCEL_TIMEOUT)
+      if (waited >= TONE_CANCEL_TIMEOUT || !wait_cells)
         env.note("the tones are not cancelled, the far end stops with the tones as they are");
       if (!watch.lock_now) begin
         env.error("lock lost while the tones were acquired");
         return;
       end
 
-      // A window in progress at the pull may count earlier symbols, the next one must be low
+      // Signal loss comes once the bad windows since the last good one reach the loss dwell
       read_ok(env, REG_ACTIVITY, activity);
       dwell = int'(activity[15:0]);
-      bound = 2 * dwell + BCAST_LAT + EVENT_SLACK;
+      if (dwell == 0) dwell = 1;
+      read_optional(env, LOSS_DWELL_ADDRESS, 0, loss_dwell);
+      read_optional(env, ORDER_LIMIT_ADDRESS, -1, order_limit);
+      if (loss_dwell == 0) loss_dwell = 1;
+      bound = dwell * (1 + (loss_dwell + dwell - 1) / dwell) + 16;
+      env.note($sformatf(
+               "activity window %0d, loss dwell %0d, order limit %0d: signal loss within %0d symbols",
+               dwell,
+               loss_dwell,
+               order_limit,
+               bound
+               ));
       write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
       write_ok(env, REG_IRQ_ENABLE, 32'd1 << IRQ_SIGNAL_LOST);
 
@@ -1044,9 +841,10 @@ package amq_tests_loops_pkg;
                     "SIGNAL_LOST %0d symbols after the far end stopped, bound %0d", loss, bound));
         if (status[2:0] != ST_IDLE && status[2:0] != ST_AGC)
           env.error($sformatf("state %0d after signal loss", status[2:0]));
-      end else if (left && !wait_cancel) begin
-        // Tones that are not cancelled give outer decisions, so no window is low and only the
-        // MSE alarm ends TRACK: its dwell after 16 time constants of the MSE estimate
+        if (events[IRQ_RETRAIN]) env.error("retrain before the signal loss");
+      end else if (left && !(wait_cancel && wait_cells)) begin
+        // Tones that are not cancelled raise the MSE, and the loss dwell outlasts the alarm
+        // dwell, so the retrain ends TRACK: its dwell after 16 time constants of the MSE estimate
         retrain_bound = int'(alarm[DWELL_W-1:0]) + 16 * 2 ** int'(mse_cfg[3:0]);
         env.note($sformatf(
                  "retrain %0d symbols after the far end stopped (bound %0d), no SIGNAL_LOST",
@@ -1070,8 +868,16 @@ package amq_tests_loops_pkg;
         return;
       end
 
-      // Tones alone must never bring the link to TRACK
+      // Decisions invalid from the state change
+      if (watch.valid_fall < 0 || watch.valid_fall - watch.lock_fall > longint'(LATENCY))
+        env.error($sformatf("dec_valid still high %0d cycles after lock fell", LATENCY));
+      else
+        env.note($sformatf(
+                 "dec_valid low %0d cycles after lock", watch.valid_fall - watch.lock_fall));
+
+      // Tones alone must never bring the link to TRAIN
       foreach (visits[i]) visits[i] = 0;
+      valid_rises = watch.valid_rises;
       watch_start = env.cycle();
       next_report = watch_start + longint'(PROGRESS_SYMBOLS);
       while (env.cycle() - watch_start < longint'(DEAD_WATCH_SYMBOLS)) begin
@@ -1111,11 +917,23 @@ package amq_tests_loops_pkg;
                ));
       if (watch.lock_now || watch.lock_rise > watch.lock_fall)
         env.error($sformatf("lock with tones alone in cycle %0d", watch.lock_rise));
+      if (watch.valid_rises != valid_rises || visits[ST_TRAIN] != 0 || visits[ST_TRACK] != 0)
+        env.error($sformatf(
+                  "tones alone reached TRAIN: dec_valid rose in cycle %0d", watch.valid_rise));
+    endtask
+
+    // Register of a newer register map, or a default where the address answers with an error
+    static task read_optional(amq_env env, logic [APB_ADDR_W-1:0] address, int default_value,
+                              output int value);
+      logic [31:0] data;
+      logic err;
+      env.apb.read(address, data, err);
+      value = (err === 1'b0) ? int'(data[19:0]) : default_value;
     endtask
 
     // Far-end amplitude step in TRACK that makes the AGC step
     static task pga_step(amq_env env);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] level;
       longint step_cycle;
       longint gain_cycle;
@@ -1211,8 +1029,9 @@ package amq_tests_loops_pkg;
     //
     // The level follows the step slowly at its tracking step size, and nothing else may react to
     // the mismatch with a decision error or a retrain.
-    static task amplitude_step(amq_env env);
-      loops_watch watch = new(env);
+    static task amplitude_step(amq_env env, string length = "10m",
+                               real step_db = AMPLITUDE_STEP_DB);
+      amq_monitor watch = new(env);
       logic [31:0] tones;
       logic [31:0] events;
       logic [31:0] level;
@@ -1224,18 +1043,22 @@ package amq_tests_loops_pkg;
       real worst_db = -99.0;
       bit locked;
 
-      env.note("far-end amplitude step in TRACK, 10m cable, reset configuration");
-      link_up(env, watch, "10m", 0.0, TRANSFORMER_NOMINAL_HZ, locked);
+      env.note($sformatf(
+               "far-end amplitude step of %.1f dB in TRACK, %s cable, reset configuration",
+               step_db,
+               length
+               ));
+      link_up(env, watch, length, 0.0, TRANSFORMER_NOMINAL_HZ, locked);
       if (!locked) return;
       env.wait_cycles(LOCK_SETTLE_SYMBOLS);
       write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
 
       // Step the amplitude and follow the cells, the level and the MSE
       watch.start_decisions();
-      env.plant.tx.amplitude = env.plant.tx.amplitude * (10.0 ** (AMPLITUDE_STEP_DB / 20.0));
+      env.plant.tx.amplitude = env.plant.tx.amplitude * (10.0 ** (step_db / 20.0));
       step_cycle = env.cycle();
       next_report = step_cycle + longint'(LOCK_SETTLE_SYMBOLS);
-      env.note($sformatf("far-end amplitude up %.1f dB", AMPLITUDE_STEP_DB));
+      env.note($sformatf("far-end amplitude stepped by %.1f dB", step_db));
       while (env.cycle() - step_cycle < longint'(AMPLITUDE_WATCH_SYMBOLS)) begin
         read_ok(env, REG_TONE_STATUS, tones);
         busy_now = tones[1] || tones[9];
@@ -1279,14 +1102,153 @@ package amq_tests_loops_pkg;
                events[IRQ_W-1:0]
                ));
       if (watch.board.errors() != 0) report_decision_errors(env, "amplitude step", watch.board);
+      if (handovers != 0) env.error($sformatf("%0d cell handovers after the amplitude step", handovers));
       if (events[IRQ_RETRAIN] || watch.lock_falls != 0)
         env.error("retrain or lock loss after the amplitude step");
+    endtask
+
+    // Runs held at level 0 in TRACK
+    //
+    // A run during the settle dwell and a train of runs after decimation applies, at the worst
+    // transformer corner. A run of 0 carries no DC and no transition, so the decisions must stay
+    // right and the activity check must not take it for a dead line.
+    static task zero_runs(amq_env env, string length);
+      localparam real PPM = 200.0;
+      amq_monitor watch = new(env);
+      logic [31:0] settle;
+      logic [31:0] events;
+      bit locked;
+
+      env.note($sformatf(
+               "runs at level 0, %s cable, %.0f kHz transformer", length, WORST_CORNER_HZ / 1.0e3));
+      link_up(env, watch, length, PPM, WORST_CORNER_HZ, locked);
+      if (!locked) return;
+      read_ok(env, REG_SETTLE_DWELL, settle);
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+      env.wait_cycles(FREQUENCY_SETTLE_SYMBOLS);
+      zero_train(env, watch, 1, "settle dwell");
+
+      // Train of runs once decimation applies
+      while (env.cycle() - watch.lock_rise < longint'(settle[DWELL_W-1:0]) +
+             longint'(LOCK_SETTLE_SYMBOLS))
+        env.wait_cycles(256);
+      report_status(env, "after the settle dwell");
+      zero_train(env, watch, ZERO_RUNS, "decimated");
+
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "IRQ_STATUS 0x%03h, %0d lock falls", events[IRQ_W-1:0], watch.lock_falls));
+      if (events[IRQ_SIGNAL_LOST] || events[IRQ_RETRAIN] || watch.lock_falls != 0)
+        env.error("signal loss, retrain or lock loss over the runs at level 0");
+    endtask
+
+    // Inject runs at 0 one after the other and check every decision through them
+    static task zero_train(amq_env env, amq_monitor watch, int runs, string tag);
+      longint at_symbol;
+      longint pi_before;
+      longint start;
+      watch.start_decisions();
+      env.wait_cycles(RUN_LEAD_SYMBOLS);
+      start = watch.latest;
+      pi_before = watch.pi_at(start);
+      for (int run = 0; run < runs; run++) begin
+        at_symbol = env.plant.tx.symbols_sent() + 16;
+        env.plant.tx.inject_run(at_symbol, LONGEST_RUN, 0);
+        while (env.plant.tx.symbols_sent() < at_symbol + longint'(LONGEST_RUN) + 2)
+          env.wait_cycles(64);
+        env.wait_cycles(ZERO_GAP_SYMBOLS);
+      end
+      env.wait_cycles(RUN_TAIL_SYMBOLS);
+      watch.stop_decisions();
+      env.note($sformatf(
+               "%s: %0d runs at 0 of %0d symbols, %0d decisions, %0d errors, PI moved %0d codes, ramp %.1f",
+               tag,
+               runs,
+               LONGEST_RUN,
+               watch.board.checked,
+               watch.board.errors(),
+               watch.pi_at(watch.latest) - pi_before,
+               pi_ramp(200.0, watch.latest - start)
+               ));
+      if (env.plant.tx.runs_sent < longint'(runs)) env.error($sformatf("%s: runs not sent", tag));
+      if (watch.board.errors() != 0) report_decision_errors(env, tag, watch.board);
+    endtask
+
+    // Two tones keyed next to a live link in TRACK
+    //
+    // Until the cells lock, about a quarter of the decisions can be wrong, which the activity
+    // check must ride out. Lock must hold throughout, and the decisions must be clean once the
+    // tones are cancelled.
+    static task tones_live(amq_env env, string length);
+      amq_monitor watch = new(env);
+      logic [31:0] events;
+      longint keyed;
+      longint next_report;
+      real power;
+      real amplitude;
+      int errors_seen;
+      bit locked;
+
+      env.note($sformatf("two tones keyed next to a live link, %s cable", length));
+      link_up(env, watch, length, 0.0, TRANSFORMER_NOMINAL_HZ, locked);
+      if (!locked) return;
+      env.wait_cycles(LOCK_SETTLE_SYMBOLS);
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+      // Two tones, each 6 dB below the received signal
+      power = line_power(env, LOCK_SETTLE_SYMBOLS);
+      amplitude = $sqrt(power / 2.0);
+      void'(env.plant.add_tone(amplitude, DEAD_TONE0_HZ, 0.0, env.plant.clock.now_ns));
+      void'(env.plant.add_tone(amplitude, DEAD_TONE1_HZ, 0.0, env.plant.clock.now_ns));
+      keyed = env.cycle();
+      env.note($sformatf(
+               "tones of %.4f V keyed at %.1f and %.1f MHz",
+               amplitude,
+               DEAD_TONE0_HZ / 1.0e6,
+               DEAD_TONE1_HZ / 1.0e6
+               ));
+
+      // Watch lock and the cells
+      watch.start_decisions();
+      next_report = keyed + longint'(PROGRESS_SYMBOLS);
+      while (env.cycle() - keyed < longint'(LIVE_TONE_WATCH) && watch.lock_falls == 0) begin
+        env.wait_cycles(256);
+        if (env.cycle() >= next_report) begin
+          env.note($sformatf(
+                   "%0d symbols after keying: lock %b, tone locks %b %b, MSE %.2f dB, %0d decision errors",
+                   env.cycle() - keyed,
+                   env.dut.lock,
+                   env.dut.tone0_lock,
+                   env.dut.tone1_lock,
+                   port_db(
+                       env
+                   ),
+                   watch.board.errors()
+                   ));
+          next_report += longint'(PROGRESS_SYMBOLS);
+        end
+      end
+      watch.stop_decisions();
+      errors_seen = int'(watch.board.errors());
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "%0d decision errors while the tones were acquired, IRQ_STATUS 0x%03h",
+               errors_seen,
+               events[IRQ_W-1:0]
+               ));
+      if (watch.lock_falls != 0 || !watch.lock_now)
+        env.error($sformatf("lock fell %0d symbols after the tones were keyed", watch.lock_fall - keyed
+                  ));
+      if (events[IRQ_SIGNAL_LOST] || events[IRQ_RETRAIN])
+        env.error($sformatf("IRQ_STATUS 0x%03h with tones next to a live link", events[IRQ_W-1:0]));
+      if (watch.lock_falls != 0) return;
+      check_span(env, watch, TRAFFIC_SYMBOLS, "tones cancelled");
     endtask
 
     // Software restart in TRACK
     static task restart(amq_env env);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] status;
       logic [31:0] control;
       logic [31:0] events;
@@ -1368,7 +1330,7 @@ package amq_tests_loops_pkg;
     // Reset in TRACK with the PI away from zero, and an access in the first cycle after it
     static task reset_track(amq_env env);
       localparam real PPM = 200.0;
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] data;
       logic err;
       bit locked;
@@ -1415,7 +1377,7 @@ package amq_tests_loops_pkg;
 
     // Latency in every state and gear of a startup
     static task latency(amq_env env);
-      loops_watch watch = new(env);
+      amq_monitor watch = new(env);
       logic [31:0] settle;
       logic [31:0] hold;
       logic [31:0] mask;
@@ -1427,7 +1389,7 @@ package amq_tests_loops_pkg;
       env.note("latency in BLIND, TRAIN and TRACK, 10m cable");
       if (!setup_line(env, "10m", 0.0)) return;
       fork
-        watch.follow();
+        watch.run();
       join_none
       env.reset(RESET_CYCLES);
       write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);
@@ -1528,6 +1490,17 @@ package amq_tests_loops_pkg;
       "loops_dead_cable_tones_early": amq_loops_tests::dead_cable_tones(env, 0);
       "loops_pga_step": amq_loops_tests::pga_step(env);
       "loops_amplitude_step": amq_loops_tests::amplitude_step(env);
+      "loops_amplitude_step_10m_m1p5": amq_loops_tests::amplitude_step(env, "10m", -1.5);
+      "loops_amplitude_step_10m_p3": amq_loops_tests::amplitude_step(env, "10m", 3.0);
+      "loops_amplitude_step_10m_m3": amq_loops_tests::amplitude_step(env, "10m", -3.0);
+      "loops_amplitude_step_100m_p1p5": amq_loops_tests::amplitude_step(env, "100m", 1.5);
+      "loops_amplitude_step_100m_m1p5": amq_loops_tests::amplitude_step(env, "100m", -1.5);
+      "loops_amplitude_step_100m_p3": amq_loops_tests::amplitude_step(env, "100m", 3.0);
+      "loops_amplitude_step_100m_m3": amq_loops_tests::amplitude_step(env, "100m", -3.0);
+      "loops_dead_cable_tones_uncancelled": amq_loops_tests::dead_cable_tones(env, 0, 0);
+      "loops_zero_run_10m": amq_loops_tests::zero_runs(env, "10m");
+      "loops_zero_run_100m": amq_loops_tests::zero_runs(env, "100m");
+      "loops_tones_live_100m": amq_loops_tests::tones_live(env, "100m");
       "loops_restart": amq_loops_tests::restart(env);
       "loops_reset_track": amq_loops_tests::reset_track(env);
       "loops_latency": amq_loops_tests::latency(env);

@@ -28,6 +28,40 @@ package amq_tests_power_pkg;
   localparam int LIVE_TAPS_MAX = 9;
   localparam longint UPDATE_SPACING = 16;
 
+  // Power target runs: the policy with the reset values takes well under this from TRACK, and
+  // the decisions are checked over a million symbols after it ends
+  localparam int POLICY_TIMEOUT = 400_000;
+  localparam int TARGET_SYMBOLS = 1_048_576;
+  localparam int LONG_REPORT_SYMBOLS = 131_072;
+
+  // Strobes in a row spaced more than one symbol apart that show the decimation in force,
+  // and the distances from a strobe that the enable report tells apart
+  localparam int DECIMATED_STROBES = 4;
+  localparam int STROBE_LAGS = 17;
+
+  // 100 m figures with the policy ended, and the bursts that the policy must outlast
+  localparam int POLICY_CONVERGE = 250_000;
+  localparam int ACCURACY_100M_SYMBOLS = 100_000;
+  localparam int SER_100M_SYMBOLS = 2_000_000;
+  localparam int BURST_SPACING = 2_600;
+  localparam int BURST_RUN_SYMBOLS = 2_000_000;
+  localparam real POLICY_BURST_AMPLITUDE = 2.0;
+
+  // Tone that fails a step: 18 dB below the received signal, with acquisition off so that no
+  // cell takes it and pauses the policy
+  localparam real FAIL_TONE_DB = -18.0;
+  localparam real FAIL_TONE_HZ = 9.7e6;
+  localparam int FAIL_TONE_MARGIN = 256;
+  localparam int MSE_REFERENCE_SYMBOLS = 4_096;
+  localparam int MSE_RECOVERY_SYMBOLS = 4_096;
+
+  // Registers of the stepwise policy, by address, because their fields differ between maps
+  localparam logic [APB_ADDR_W-1:0] PRUNE_GUARD_ADDRESS = 12'h268;
+  localparam logic [APB_ADDR_W-1:0] PRUNE_READAPT_ADDRESS = 12'h26C;
+  localparam logic [APB_ADDR_W-1:0] PRUNE_SETTLE_ADDRESS = 12'h270;
+  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
+  localparam logic [EQ_TAPS-1:0] ALL_LIVE = '1;
+
   // Shortened policy for the window tests, and a threshold that suits the gain code at which
   // the AGC settles on the 10 m cable
   localparam int QUICK_SETTLE = 8_192;
@@ -116,6 +150,23 @@ package amq_tests_power_pkg;
     int idle_entries;
     longint idle_cycle;
 
+    // Decimation in force, and the live mask around a failed check and a TRACK exit
+    longint last_strobe;
+    int spaced_strobes;
+    longint decimated_cycle;
+    bit decimated_at_check;
+    tap_mask_t mask_after_fail;
+    longint fail_cycle;
+    longint track_exit;
+    tap_mask_t mask_after_exit;
+
+    // Enables by their distance from the latest strobe: FFE, DFE, level and BLW
+    longint lag_counts[4][STROBE_LAGS];
+
+    // Tone cell weight changes, from the tone probes
+    longint weight_changes;
+    int weight_last[CELLS][2];
+
     // Latest cycles, for capture and race checks
     probe_t ring[RING];
     longint ring_cycle[RING];
@@ -144,6 +195,8 @@ package amq_tests_power_pkg;
       live_most = 0;
       live_least = EQ_TAPS;
       mask_mismatches = 0;
+      weight_changes = 0;
+      foreach (lag_counts[i, k]) lag_counts[i][k] = 0;
     endfunction
 
     function void clear_events();
@@ -162,6 +215,12 @@ package amq_tests_power_pkg;
       window_excluded = 0;
       idle_entries = 0;
       idle_cycle = -1;
+      last_strobe = -1;
+      spaced_strobes = 0;
+      decimated_cycle = -1;
+      decimated_at_check = 0;
+      fail_cycle = -1;
+      track_exit = -1;
     endfunction
 
     // Take the enables of the cycle that just ended
@@ -185,7 +244,8 @@ package amq_tests_power_pkg;
         level_updates += longint'(sample.level_update);
         blw_updates += longint'(sample.blw_update);
         any_updates += longint'((sample.ffe_update != '0) || (sample.dfe_update != '0) ||
-                                sample.level_update);
+                                sample.level_update || sample.blw_update);
+        weight_changes += longint'(weights_changed());
         live_sum += longint'(live);
         if (live > live_most) live_most = live;
         if (live < live_least) live_least = live;
@@ -223,8 +283,67 @@ package amq_tests_power_pkg;
         idle_cycle = cycle;
       end
 
+      // Follow the strobe spacing in TRACK, and the live mask after a failed check and after
+      // leaving TRACK
+      if (sample.state != ST_TRACK) begin
+        spaced_strobes = 0;
+        decimated_cycle = -1;
+      end else if (sample.strobe) begin
+        if (last_strobe >= 0 && cycle - last_strobe > 1) spaced_strobes++;
+        else spaced_strobes = 0;
+        if (spaced_strobes == DECIMATED_STROBES && decimated_cycle < 0) decimated_cycle = cycle;
+        last_strobe = cycle;
+      end
+      if (counting) count_lags(cycle, sample);
+      if (sample.check_end) decimated_at_check = (spaced_strobes > 0);
+      if (sample.check_end && sample.check_fail) fail_cycle = cycle;
+      if (seen && last.check_end && last.check_fail) mask_after_fail = sample.live_mask;
+      if (seen && last.state == ST_TRACK && sample.state != ST_TRACK) track_exit = cycle;
+      if (cycle == track_exit + 1) mask_after_exit = sample.live_mask;
+
       last = sample;
       seen = 1;
+    endfunction
+
+    // File each enable under its distance from the latest strobe
+    local function void count_lags(longint cycle, probe_t sample);
+      int lag = (last_strobe < 0) ? STROBE_LAGS - 1 : int'(cycle - last_strobe);
+      bit enables[4];
+      if (lag > STROBE_LAGS - 1 || lag < 0) lag = STROBE_LAGS - 1;
+      enables = '{sample.ffe_update != '0, sample.dfe_update != '0, sample.level_update,
+                  sample.blw_update};
+      foreach (enables[i]) if (enables[i]) lag_counts[i][lag]++;
+    endfunction
+
+    // Enables of one loop by strobe distance, for the report
+    function string lag_text(int loop);
+      string text = "";
+      for (int k = 0; k < STROBE_LAGS; k++)
+        if (lag_counts[loop][k] != 0) text = {text, $sformatf(" %0d:%0d", k, lag_counts[loop][k])};
+      return (text == "") ? " none" : text;
+    endfunction
+
+    // The policy has settled after its checks
+    //
+    // A design that decimates during its check windows ends the policy at the first passing
+    // check. One that keeps decimation 1 until the policy ends shows the end by the decimated
+    // strobe after the latest check.
+    function bit policy_settled();
+      if (checks == 0) return 0;
+      if (decimated_at_check) return checks > fails;
+      return decimated_cycle > check_cycle;
+    endfunction
+
+    // Either tone cell's weight changed since the previous cycle
+    local function bit weights_changed();
+      bit changed = 0;
+      int now[2];
+      for (int c = 0; c < CELLS; c++) begin
+        now = '{amq_tests_tone_pkg::probe_weight_re[c], amq_tests_tone_pkg::probe_weight_im[c]};
+        if (now != weight_last[c]) changed = 1;
+        weight_last[c] = now;
+      end
+      return changed;
     endfunction
 
     // Enables of a past cycle, if still held
@@ -349,9 +468,17 @@ package amq_tests_power_pkg;
     static task check_segment(amq_env env, amq_monitor monitor, int symbols, string tag,
                               longint allowed_errors = 0);
       amq_scoreboard board = monitor.board;
+      int step;
       board.clear();
       board.start();
-      env.wait_cycles(symbols);
+      for (int done = 0; done < symbols; done += step) begin
+        step = (symbols - done < LONG_REPORT_SYMBOLS) ? symbols - done : LONG_REPORT_SYMBOLS;
+        env.wait_cycles(step);
+        if (symbols > LONG_REPORT_SYMBOLS)
+          env.note($sformatf(
+                   "%s: %0d decisions, %0d errors, MSE %.2f dB", tag, board.checked, board.errors(),
+                   mse_db(env)));
+      end
       board.stop();
       board.report(tag);
       if (board.checked < longint'(symbols) - 64)
@@ -420,7 +547,7 @@ package amq_tests_power_pkg;
       env.error($sformatf("no end of check window %0d within %0d symbols", count, timeout));
     endtask
 
-    // Wait until the prune policy has a passing check, or give up
+    // Wait until the prune policy has settled after its checks, or give up
     static task wait_policy(amq_env env, int timeout, output bit done);
       longint start = env.cycle();
       done = 0;
@@ -430,7 +557,7 @@ package amq_tests_power_pkg;
           env.error($sformatf("left TRACK, state %0d", meter.last.state));
           return;
         end
-        if (meter.checks > meter.fails) begin
+        if (meter.policy_settled()) begin
           done = 1;
           env.note($sformatf(
                    "prune policy done: %0d passes, %0d checks, %0d failed, %0d live taps, mask 0x%07h",
@@ -452,13 +579,36 @@ package amq_tests_power_pkg;
                 ));
     endtask
 
+    // Wait for a passing check after a failed one, or for the decimated strobe that follows the
+    // second settle part when a failed step ends the policy
+    static task wait_retry_or_end(amq_env env, int timeout, output bit done);
+      longint start = env.cycle();
+      done = 0;
+      while (env.cycle() - start < longint'(timeout)) begin
+        env.wait_cycles(STATE_POLL);
+        if (meter.checks > meter.fails || meter.decimated_cycle > meter.fail_cycle) begin
+          done = 1;
+          env.note($sformatf(
+                   "policy settled: %0d passes, %0d checks, %0d failed, %0d live taps",
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now()
+                   ));
+          return;
+        end
+      end
+      env.error($sformatf(
+                "neither a passing check nor the end of the policy within %0d symbols", timeout));
+    endtask
+
     // Count live taps and update enables over a run, and check the targets
     //
     // The rate target is taken per loop: each of the FFE, DFE, level and BLW enables may be high
     // on one symbol in 16, and so may the update strobe. The loops land the update of one strobe
     // in different cycles of their pipelines, so the cycles with any enable are reported only.
     static task measure_power(amq_env env, amq_monitor monitor, int symbols, string tag,
-                              bit check_live = 1);
+                              bit check_live = 1, bit check_cycles = 0);
       logic [31:0] mask;
       real rates[6];
       longint limit;
@@ -515,6 +665,32 @@ package amq_tests_power_pkg;
       if (meter.dfe_updates > limit) env.error($sformatf("%s: DFE updates too often", tag));
       if (meter.level_updates > limit) env.error($sformatf("%s: level updates too often", tag));
       if (meter.blw_updates > limit) env.error($sformatf("%s: BLW updates too often", tag));
+
+      // Cycles with any coefficient enable of the equalizer path, beside the tone cells
+      env.note($sformatf(
+               "%s: cycles with an FFE, DFE, level or BLW enable %.5f (limit %.5f), tone cell weight changes %.5f",
+               tag,
+               meter.rate(meter.any_updates),
+               1.0 / real'(UPDATE_SPACING),
+               meter.rate(meter.weight_changes)
+               ));
+      env.note($sformatf(
+               "%s: enables by cycles after the strobe (the last column %0d or more): FFE%s, DFE%s, level%s, BLW%s",
+               tag,
+               STROBE_LAGS - 1,
+               meter.lag_text(0),
+               meter.lag_text(1),
+               meter.lag_text(2),
+               meter.lag_text(3)
+               ));
+      if (check_cycles && meter.any_updates > limit)
+        env.error($sformatf(
+                  "%s: %0d cycles with a coefficient enable in %0d, more than one in %0d",
+                  tag,
+                  meter.any_updates,
+                  meter.cycles,
+                  UPDATE_SPACING
+                  ));
     endtask
 
     // Threshold of the latest pass, from the first one and the failed checks before it
@@ -580,7 +756,10 @@ package amq_tests_power_pkg;
     endtask
 
     // Power target on the 10 m cable at the reset configuration
-    static task power_10m(amq_env env, string noise_level = "std");
+    //
+    // The live taps and the enables are counted over a million symbols after the policy ends,
+    // with every decision checked.
+    static task power_10m(amq_env env, string noise_level = "std", real ppm = 0.0);
       amq_monitor monitor;
       amq_mmse_file solution;
       logic [31:0] status;
@@ -589,8 +768,9 @@ package amq_tests_power_pkg;
       int gain;
       int class_expected;
 
-      env.note($sformatf("power target, 10m cable, %s noise, reset configuration", noise_level));
-      solution = line_10m(env, 0.0, noise_level);
+      env.note($sformatf(
+               "power target, 10m cable, %s noise, %.0f ppm, reset configuration", noise_level, ppm));
+      solution = line_10m(env, ppm, noise_level);
       if (solution == null) return;
       start_probe(env, monitor);
 
@@ -611,11 +791,344 @@ package amq_tests_power_pkg;
                   class_expected
                   ));
 
-      // Settle dwell, prune pass, its check window and one retry after a failed check
-      wait_policy(env, 32_768 + 3 * 65_536 + 2 * 131_072, done);
+      wait_policy_end(env, POLICY_TIMEOUT, done);
       if (!done) return;
-      compare_prune_set(env, solution, pass_threshold(24, 1));
-      measure_power(env, monitor, MEASURE_SYMBOLS, {"power_10m_", noise_level});
+      note_taps(env);
+      measure_power(env, monitor, TARGET_SYMBOLS, $sformatf("power_10m_%s", noise_level), 1, 1);
+    endtask
+
+    // Wait for the end of the prune policy, which the decimated update strobe shows
+    static task wait_policy_end(amq_env env, int timeout, output bit done);
+      longint start = env.cycle();
+      longint next_report = start + longint'(REPORT_SYMBOLS);
+      done = 0;
+      while (env.cycle() - start < longint'(timeout)) begin
+        env.wait_cycles(STATE_POLL);
+        if (meter.last.state != ST_TRACK) begin
+          env.error($sformatf("left TRACK, state %0d", meter.last.state));
+          return;
+        end
+        if (meter.decimated_cycle >= 0) begin
+          done = 1;
+          env.note($sformatf(
+                   "prune policy ended %0d symbols after TRACK: %0d steps, %0d checks, %0d failed, %0d live taps, mask 0x%07h, MSE %.2f dB",
+                   meter.decimated_cycle - start,
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now(),
+                   meter.last.live_mask,
+                   mse_db(env)
+                   ));
+          return;
+        end
+        if (env.cycle() >= next_report) begin
+          env.note($sformatf(
+                   "policy running: %0d steps, %0d checks, %0d failed, %0d live taps, MSE %.2f dB",
+                   meter.passes,
+                   meter.checks,
+                   meter.fails,
+                   meter.live_now(),
+                   mse_db(env)
+                   ));
+          next_report += longint'(REPORT_SYMBOLS);
+        end
+      end
+      env.error($sformatf(
+                "prune policy not ended within %0d symbols: %0d steps, %0d checks, %0d failed",
+                timeout,
+                meter.passes,
+                meter.checks,
+                meter.fails
+                ));
+    endtask
+
+    // Accuracy or SER on 100 m with the reset configuration, measured after the policy ends
+    static task power_100m(amq_env env, bit ser);
+      amq_tests_startup_pkg::line_t line;
+      int symbols = ser ? SER_100M_SYMBOLS : ACCURACY_100M_SYMBOLS;
+
+      env.note($sformatf(
+               "%s on 100m with pruning and decimation at their reset configuration",
+               ser ? "SER" : "accuracy"
+               ));
+      meter = new(env);
+      line = ser ? amq_tests_startup_pkg::amq_startup_tests::standard_line("100m", 200.0) :
+          amq_tests_startup_pkg::amq_startup_tests::standard_line("100m", 0.0, 1.0, 0.0);
+      amq_tests_startup_pkg::amq_startup_tests::accuracy(env, line, symbols, ser, POLICY_CONVERGE);
+      env.note($sformatf(
+               "policy: %0d steps, %0d checks, %0d failed, %0d live taps at the end, decimation from cycle %0d",
+               meter.passes,
+               meter.checks,
+               meter.fails,
+               meter.live_now(),
+               meter.decimated_cycle
+               ));
+      if (meter.decimated_cycle < 0 || meter.decimated_cycle > env.cycle() - longint'(symbols))
+        env.error("the prune policy had not ended when the measurement started");
+    endtask
+
+    // A step that fails its check restores its taps, and the MSE returns to its reference
+    //
+    // A tone keyed in the measure part of the first step's window forces the failure. Tone
+    // acquisition is off, so that no cell takes the tone and pauses the policy, and the tone is
+    // removed at the end of the window.
+    static task failed_step(amq_env env, string length);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      tone interferer;
+      logic [31:0] guard_word;
+      logic [31:0] readapt;
+      logic [31:0] settle;
+      logic [31:0] hold;
+      longint pass_cycle;
+      longint key_at;
+      longint ended;
+      real reference;
+      real recovered;
+      real guard;
+      real power;
+      real amplitude;
+      bit locked;
+      bit seen;
+      bit done;
+
+      env.note($sformatf("failed prune step, %s cable", length));
+      if (length == "10m") begin
+        solution = line_10m(env);
+        if (solution == null) return;
+      end else if (!setup_line(env, length, 0.0)) begin
+        return;
+      end
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_CTRL, CTRL_RESET_VALUE & ~CTRL_ACQ_EN);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      read_ok(env, PRUNE_GUARD_ADDRESS, guard_word);
+      read_ok(env, PRUNE_READAPT_ADDRESS, readapt);
+      read_ok(env, PRUNE_SETTLE_ADDRESS, settle);
+      read_ok(env, REG_TR_HOLD, hold);
+      guard = real'(guard_word[15:0]) / (2.0 ** MSE_FRAC);
+
+      // First step, with the reference from the MSE port before it
+      wait_pass(env, 1, POLICY_TIMEOUT, seen);
+      if (!seen) return;
+      pass_cycle = meter.pass_cycle;
+      reference = 10.0 ** (monitor.mse_db(pass_cycle - longint'(MSE_REFERENCE_SYMBOLS),
+                                          pass_cycle - 1) / 10.0);
+      env.note($sformatf(
+               "first step: mask 0x%07h to 0x%07h, reference %.2f dB, guard %0d LSB",
+               meter.mask_before_pass,
+               meter.mask_after_pass,
+               to_db(reference),
+               guard_word[15:0]
+               ));
+
+      // Key the tone once the re-adapt and settle parts are over
+      key_at = pass_cycle + longint'(hold[15:0]) + longint'(readapt[19:0]) +
+          longint'(settle[19:0]) + longint'(FAIL_TONE_MARGIN);
+      while (env.cycle() < key_at && meter.checks == 0) env.wait_cycles(16);
+      if (meter.checks != 0) begin
+        env.error($sformatf(
+                  "the step's check ended %0d symbols after the step, before its measure part",
+                  meter.check_cycle - pass_cycle
+                  ));
+        return;
+      end
+      power = line_power_recent(env, MSE_REFERENCE_SYMBOLS);
+      amplitude = $sqrt(2.0 * power * (10.0 ** (FAIL_TONE_DB / 10.0)));
+      interferer = env.plant.add_tone(amplitude, FAIL_TONE_HZ, 0.0, env.plant.clock.now_ns);
+      env.note($sformatf(
+               "tone of %.4f V keyed %0d symbols after the step", amplitude, env.cycle() - pass_cycle
+               ));
+
+      // The check must fail and restore exactly the step's taps
+      wait_check(env, 1, POLICY_TIMEOUT, seen);
+      interferer.off_ns = env.plant.clock.now_ns;
+      if (!seen) return;
+      env.wait_cycles(2);
+      if (meter.fails != 1) begin
+        env.error("the step passed its check with the tone present");
+        return;
+      end
+      env.note($sformatf(
+               "check failed %0d symbols after the step, mask 0x%07h after it",
+               meter.fail_cycle - pass_cycle,
+               meter.mask_after_fail
+               ));
+      if (meter.mask_after_fail != meter.mask_before_pass)
+        env.error($sformatf(
+                  "mask 0x%07h after the failed check, 0x%07h before the step",
+                  meter.mask_after_fail,
+                  meter.mask_before_pass
+                  ));
+
+      // The policy ends after the second re-adapt and settle parts, which must bring the MSE back
+      // to within the guard of the reference. It is taken over the end of the settle part,
+      // before the decimation applies.
+      wait_policy_end(env, POLICY_TIMEOUT, done);
+      if (!done) return;
+      ended = meter.decimated_cycle - longint'(DECIMATED_STROBES) * UPDATE_SPACING;
+      recovered = 10.0 ** (monitor.mse_db(ended - longint'(MSE_REFERENCE_SYMBOLS), ended - 1) / 10.0);
+      env.note($sformatf(
+               "end of the second settle part: MSE %.2f dB, reference %.2f dB, limit %.2f dB, %0d steps, mask 0x%07h",
+               to_db(recovered),
+               to_db(reference),
+               to_db(reference + guard),
+               meter.passes,
+               meter.last.live_mask
+               ));
+
+      // Report the MSE once the decimation applies
+      for (int waited = 0; waited < MSE_RECOVERY_SYMBOLS; waited += 1024) begin
+        env.wait_cycles(1024);
+        env.note($sformatf(
+                 "%0d symbols after the policy: MSE port %.2f dB over the last 1,024, %0d live taps",
+                 waited + 1024,
+                 monitor.mse_db(monitor.latest - 1023, monitor.latest),
+                 meter.live_now()
+                 ));
+      end
+      if (recovered > reference + guard)
+        env.error($sformatf(
+                  "MSE %.2f dB after the failed step, above the reference %.2f dB plus the guard",
+                  to_db(recovered),
+                  to_db(reference)
+                  ));
+      if (meter.passes != 1 || meter.last.live_mask != meter.mask_before_pass)
+        env.error("the policy went on after the failed step");
+      check_segment(env, monitor, SEGMENT_SYMBOLS, "after the failed step");
+    endtask
+
+    // Line-referred mean square of the latest ADC samples
+    static function real line_power_recent(amq_env env, int span);
+      real sum = 0.0;
+      real value;
+      for (longint c = env.cycle() - longint'(span); c < env.cycle(); c++) begin
+        value = real'(env.plant.sample_code(c)) / ADC_SCALE / env.plant.sample_gain(c);
+        sum += value * value;
+      end
+      return sum / real'(span);
+    endfunction
+
+    // A burst every 2,600 symbols from TRACK on must not keep the policy from ending
+    static task burst_policy(amq_env env);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      burst bursts;
+      logic [31:0] events;
+      longint start;
+      bit locked;
+      bit done;
+
+      env.note("prune policy under a burst every 2,600 symbols, 10m cable");
+      solution = line_10m(env);
+      if (solution == null) return;
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      write_ok(env, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+
+      bursts = env.plant.add_burst(POLICY_BURST_AMPLITUDE, 1.0e9 / (real'(BURST_SPACING) * SYMBOL_NS),
+                                   40.0, 30.0e6, env.plant.clock.now_ns + 100.0 * SYMBOL_NS);
+      start = env.cycle();
+      env.note($sformatf("bursts of %.1f V every %0d symbols", POLICY_BURST_AMPLITUDE, BURST_SPACING
+               ));
+      wait_policy_end(env, BURST_RUN_SYMBOLS, done);
+      while (env.cycle() - start < longint'(BURST_RUN_SYMBOLS) && meter.last.state == ST_TRACK) begin
+        env.wait_cycles(LONG_REPORT_SYMBOLS);
+        env.note($sformatf(
+                 "%0d symbols of bursts, %0d live taps, MSE %.2f dB",
+                 env.cycle() - start,
+                 meter.live_now(),
+                 mse_db(env)
+                 ));
+      end
+      bursts.off_ns = env.plant.clock.now_ns;
+      read_ok(env, REG_IRQ_STATUS, events);
+      env.note($sformatf(
+               "%0d symbols of bursts: %0d steps, %0d checks, %0d failed, %0d AGC steps, %0d live taps, IRQ_STATUS 0x%03h",
+               env.cycle() - start,
+               meter.passes,
+               meter.checks,
+               meter.fails,
+               meter.agc_steps,
+               meter.live_now(),
+               events[IRQ_W-1:0]
+               ));
+      if (meter.last.state != ST_TRACK || events[IRQ_RETRAIN] || events[IRQ_SIGNAL_LOST])
+        env.error("TRACK left during the bursts");
+    endtask
+
+    // Retrain and cable swap make every tap live again
+    static task unprune(amq_env env, bit swap);
+      amq_monitor monitor;
+      amq_mmse_file solution;
+      logic [31:0] mask;
+      longint left_cycle;
+      bit locked;
+      bit done;
+
+      env.note($sformatf("taps unpruned by a %s, 10m cable", swap ? "cable swap" : "retrain"));
+      solution = line_10m(env);
+      if (solution == null) return;
+      start_probe(env, monitor);
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_ALARM_DWELL, 4_096);
+      wait_track(env, locked);
+      if (!locked) return;
+      meter.clear_events();
+      wait_policy_end(env, POLICY_TIMEOUT, done);
+      if (!done) return;
+      if (meter.live_now() == EQ_TAPS) begin
+        env.error("no tap pruned, so unpruning cannot be seen");
+        return;
+      end
+
+      // Leave TRACK
+      if (swap) begin
+        env.plant.channel.disconnect();
+        env.note("cable pulled");
+      end else begin
+        write_ok(env, REG_MSE_ALARM, 32'h0);
+        env.note("MSE_ALARM lowered to 0");
+      end
+      left_cycle = env.cycle();
+      while (meter.track_exit < left_cycle && env.cycle() - left_cycle < POLICY_TIMEOUT)
+        env.wait_cycles(16);
+      if (meter.track_exit < left_cycle) begin
+        env.error("TRACK not left");
+        return;
+      end
+      read_ok(env, REG_TAP_MASK, mask);
+      env.note($sformatf(
+               "TRACK left for state %0d, mask 0x%07h the cycle after, TAP_MASK 0x%07h",
+               meter.last.state,
+               meter.mask_after_exit,
+               mask[EQ_TAPS-1:0]
+               ));
+      if (meter.mask_after_exit != ALL_LIVE || mask[EQ_TAPS-1:0] != ALL_LIVE)
+        env.error("taps still pruned after leaving TRACK");
+
+      // Relink on the other cable, or after the alarm, with every tap live until the policy
+      if (swap) begin
+        env.wait_cycles(2_048);
+        if (!env.plant.channel.load(env.cable_file("cable_100m"))) return;
+        env.plant.awgn.sigma = SIGMA_STANDARD;
+        env.note("100m cable plugged");
+      end else begin
+        write_ok(env, REG_MSE_ALARM, 32'(CFG_RESET.mse_alarm));
+      end
+      wait_track(env, locked);
+      if (!locked) return;
+      read_ok(env, REG_TAP_MASK, mask);
+      if (mask[EQ_TAPS-1:0] != ALL_LIVE)
+        env.error($sformatf("TAP_MASK 0x%07h at the new TRACK entry", mask[EQ_TAPS-1:0]));
+      check_segment(env, monitor, SEGMENT_SYMBOLS, "relinked");
     endtask
 
     // Power on the 10 m cable with class 0 forced and a threshold for the settled gain
@@ -706,9 +1219,11 @@ package amq_tests_power_pkg;
       localparam real EDGE_RATE = 40.0e3;
       localparam real BURST_AMPLITUDE = 5.0;
       localparam int ERRORS_PER_EDGE = 4;
+      localparam int SETTLE_PART = 1;
       amq_monitor monitor;
       amq_mmse_file solution;
       burst bursts;
+      longint expected;
       bit locked;
       bit seen;
       real first_ns;
@@ -723,7 +1238,7 @@ package amq_tests_power_pkg;
       solution = line_10m(env);
       if (solution == null) return;
       start_probe(env, monitor);
-      link_quick(env, WINDOW, 16_384, QUICK_THRESHOLD, locked);
+      link_quick(env, WINDOW, SETTLE_PART, QUICK_THRESHOLD, locked);
       if (!locked) return;
 
       // Clipped burst samples must not step the AGC, which would void the window, and the
@@ -769,8 +1284,12 @@ package amq_tests_power_pkg;
       if (meter.window_excluded < edges)
         env.error($sformatf("%0d symbols excluded for %0d burst edges", meter.window_excluded, edges
                   ));
-      if (clean < longint'(WINDOW) - 1 || clean > longint'(WINDOW) + 1)
-        env.error($sformatf("check after %0d clean symbols, the window is %0d", clean, WINDOW));
+      // A window at decimation 1 runs its settle and measure parts after the re-adapt part, and
+      // the widest guard sets the shortest measure part
+      expected = longint'(WINDOW);
+      if (!meter.decimated_at_check) expected += longint'(SETTLE_PART + 2 ** int'(GUARD_WIDEST[19:16]));
+      if (clean < expected - 1 || clean > expected + 1)
+        env.error($sformatf("check after %0d clean symbols, the window is %0d", clean, expected));
       if (meter.fails != 0) env.error("check failed with the widest guard");
       if (meter.live_now() > LIVE_TAPS_MAX)
         env.error($sformatf("%0d live taps after the check", meter.live_now()));
@@ -817,8 +1336,8 @@ package amq_tests_power_pkg;
         check_segment(env, monitor, SEGMENT_SYMBOLS, "restored");
       end
 
-      // Retries with a lower threshold until a check passes
-      wait_policy(env, 8 * 3 * WINDOW, done);
+      // Retries until a check passes, or the end of the policy after the failed step
+      wait_retry_or_end(env, 8 * 3 * WINDOW, done);
       if (!done) return;
       check_segment(env, monitor, SEGMENT_SYMBOLS, "final pass");
     endtask
@@ -1689,10 +2208,21 @@ package amq_tests_power_pkg;
   // Test names and their runs
   task automatic run(string name, amq_env env, output bit found);
     found = 1'b1;
-    case (name)
+    case (seedless(name))
       "power_10m": amq_power_tests::power_10m(env);
       "power_10m_thr": amq_power_tests::power_10m_thr(env);
       "power_10m_quiet": amq_power_tests::power_10m(env, "quiet");
+      "power_10m_m200": amq_power_tests::power_10m(env, "std", -200.0);
+      "power_10m_p200": amq_power_tests::power_10m(env, "std", 200.0);
+      "power_10m_quiet_m200": amq_power_tests::power_10m(env, "quiet", -200.0);
+      "power_10m_quiet_p200": amq_power_tests::power_10m(env, "quiet", 200.0);
+      "power_accuracy_100m": amq_power_tests::power_100m(env, 0);
+      "power_ser_100m": amq_power_tests::power_100m(env, 1);
+      "power_failed_step_10m": amq_power_tests::failed_step(env, "10m");
+      "power_failed_step_100m": amq_power_tests::failed_step(env, "100m");
+      "power_burst_policy": amq_power_tests::burst_policy(env);
+      "power_unprune_retrain": amq_power_tests::unprune(env, 0);
+      "power_unprune_swap": amq_power_tests::unprune(env, 1);
       "power_tone_check": amq_power_tests::power_tone_check(env);
       "power_burst_check": amq_power_tests::power_burst_check(env);
       "latency_prune": amq_power_tests::latency_prune(env);
