@@ -5,6 +5,7 @@ dv/tb/amq_env_pkg.sv
 dv/model/amq_model_pkg.sv
 dv/model/amq_reg_model_pkg.sv
 dv/tb/amq_scoreboard_pkg.sv
+dv/tb/amq_tone_lock_pkg.sv
 dv/checkers/amq_fe_checker.sv
 dv/checkers/amq_ffe_checker.sv
 dv/checkers/amq_dfe_checker.sv

@@ -15,6 +15,7 @@ module tb_top;
 
   amq_plant plant;
   amq_env env;
+  amq_tone_lock_pkg::amq_tone_lock_monitor tone_locks;
   string test_name;
   longint cycle_limit;
   longint unsigned seed;
@@ -93,6 +94,10 @@ module tb_top;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     plant = new(seed);
     env   = new(dut_if, apb_if, plant, test_name);
+    tone_locks = new(env);
+    fork
+      tone_locks.run();
+    join_none
     $display("tb_top: test %s, plant seed %0d, cycle limit %0d", test_name, seed, cycle_limit);
     if (test_name == "") report_error("no test given, use +TEST=<name>");
     else amq_tests_pkg::run_test(test_name, env);
@@ -101,6 +106,7 @@ module tb_top;
 
   // Print the result line and end
   function automatic void conclude();
+    tone_locks.summary();
     if (error_count == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
