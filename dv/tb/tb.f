@@ -21,6 +21,7 @@ dv/tests/amq_test_lib_pkg.sv
 dv/tests/amq_tests_startup_pkg.sv
 dv/tests/amq_tests_loops_pkg.sv
 dv/tests/amq_tests_tone_pkg.sv
+dv/tests/amq_tests_tone_corner_pkg.sv
 dv/tests/amq_tests_power_pkg.sv
 dv/tests/amq_tests_mutant_pkg.sv
 dv/tests/amq_tests_pkg.sv

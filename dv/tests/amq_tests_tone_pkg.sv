@@ -28,6 +28,7 @@ package amq_tests_tone_pkg;
   localparam int REFRESH = 512;
   localparam int KEY_DELAY = 1000;
   localparam int IRQ_POLL = 512;
+  localparam int REMOVE_GRACE = 2048;
 
   localparam real SUPPRESSION_DB = 25.0;
 
@@ -37,7 +38,7 @@ package amq_tests_tone_pkg;
 
   localparam int RING_W = 6;
   localparam int RING = 2 ** RING_W;
-  localparam int MAX_TONES = 4;
+  localparam int MAX_TONES = 16;
   localparam int MAX_ERRORS = 4096;
 
   // Interrupt bits of each cell
@@ -148,15 +149,25 @@ package amq_tests_tone_pkg;
   // One plant tone with its own copy of the transformer
   class tone_track;
     tone source;
+    tone next_source;
+    real switch_ns;
     transformer magnetics;
     real x[RING];
     real line_value;
 
     function new(tone plant_tone, real corner_hz);
       source = plant_tone;
+      next_source = null;
+      switch_ns = 1.0e30;
       magnetics = new(corner_hz);
       foreach (x[i]) x[i] = 0.0;
       line_value = 0.0;
+    endfunction
+
+    // Plant tone that carries this track at a time, before or after a change of drift
+    function tone source_at(real time_ns);
+      if (next_source != null && time_ns >= switch_ns) return next_source;
+      return source;
     endfunction
   endclass
 
@@ -538,7 +549,8 @@ package amq_tests_tone_pkg;
     endfunction
 
     function real tone_word(int k, longint at_cycle);
-      return word_of(tracks[k].source.frequency(env.plant.sample_time(at_cycle)), ppm);
+      real at_ns = env.plant.sample_time(at_cycle);
+      return word_of(tracks[k].source_at(at_ns).frequency(at_ns), ppm);
     endfunction
 
     // Follow each tone through the transformer, checked against the plant's sum
@@ -559,8 +571,9 @@ package amq_tests_tone_pkg;
       edge_step = $rtoi((interval - SYMBOL_NS) / PI_STEP_NS + 8.5) - 8;
       foreach (tracks[k]) begin
         tone_track entry = tracks[k];
-        entry.line_value = entry.magnetics.filter(entry.source.value(env.plant.sample_time(cycle)),
-                                                  interval, edge_step);
+        real at_ns = env.plant.sample_time(cycle);
+        entry.line_value = entry.magnetics.filter(entry.source_at(at_ns).value(at_ns), interval,
+                                                  edge_step);
         entry.x[ring(cycle)] = entry.line_value * gain;
         sum_line += entry.line_value;
       end
@@ -1281,17 +1294,20 @@ package amq_tests_tone_pkg;
 
     // A tone removed during pull-in, and one removed while its cell is locked
     task removed();
-      localparam int REMOVE_GRACE = 2048;
       bit ready;
+      start("10m", 0.0, ready);
+      if (!ready) return;
+      removed_in_pullin();
+      removed_in_tracking();
+    endtask
+
+    // Remove the tone as soon as a cell takes it
+    task removed_in_pullin();
       int which;
       int rises;
       longint removal;
       longint deadline;
       tone radio;
-      start("10m", 0.0, ready);
-      if (!ready) return;
-
-      // Remove the tone as soon as a cell takes it
       radio = key(amplitude, 17.3e6, DRIFT_SPEC);
       wait_handover(TARGET_SYMBOLS, which);
       if (which < 0) begin
@@ -1331,8 +1347,15 @@ package amq_tests_tone_pkg;
                   meter.lock_rises[which][$],
                   meter.rise_power[which][$]
                   ));
+    endtask
 
-      // Remove the tone again once its cell reports lock
+    // Remove the tone once its cell reports lock
+    task removed_in_tracking();
+      int which;
+      int rises;
+      longint removal;
+      longint deadline;
+      tone radio;
       radio = key(amplitude, 17.3e6, DRIFT_SPEC);
       deadline = env.cycle() + longint'(TARGET_SYMBOLS);
       which = -1;
