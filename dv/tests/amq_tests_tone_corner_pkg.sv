@@ -259,7 +259,7 @@ package amq_tests_tone_corner_pkg;
     //
     // The tones are keyed apart and approach each other at 100 kHz/ms each until they are close
     // to the window, where the drifts of the case are set. The window lasts while the tones are
-    // closer than twice the tracking weight's bandwidth, 2^-W_TRACK / (2 pi) cycles per symbol,
+    // closer than 2^-W_TRACK / (2 pi) cycles per symbol, twice the tracking weight's bandwidth,
     // and for 16,384 symbols after. Points are checked from 40,000 symbols after keying and
     // 8,192 symbols after the drifts of the case are set, because the approach is faster than
     // any requirement. Both cells share the tones near the window, so each tone's suppression
@@ -286,7 +286,7 @@ package amq_tests_tone_corner_pkg;
       start("10m", 0.0, ready);
       if (!ready) return;
       read_field(REG_MU_RFI, mu);
-      window_hz = 2.0 * (2.0 ** (-((mu >> 8) & 31))) / TWO_PI * SYMBOL_HZ;
+      window_hz = (2.0 ** (-((mu >> 8) & 31))) / TWO_PI * SYMBOL_HZ;
       switch_gap = window_hz + (final_low - final_high) * real'(KINK_SETTLE + 16 * POINT) *
           SYMBOL_NS * 1.0e-9;
       env.note($sformatf(
@@ -415,7 +415,10 @@ package amq_tests_tone_corner_pkg;
       wait_reported(int'(wait_symbols));
       if (busy_cells() == 2) env.error("both cells still busy with one tone left");
       void'(key(amplitude, 27.3e6, -DRIFT_SPEC));
-      measure_deadline();
+      while (env.cycle() - onset < longint'(TARGET_SYMBOLS - WINDOW)) measure();
+      measure(int'(longint'(TARGET_SYMBOLS) - (env.cycle() - onset)));
+      expect_suppression(0, SUPPRESSION_DB, "for the tone left from the crossing");
+      expect_suppression(2, SUPPRESSION_DB, "for the new tone, 40,000 symbols after keying");
       which = meter.nearest_cell(meter.tone_word(2, env.cycle() - 1));
       if (which < 0) env.error("the new tone has no cell");
       else env.note($sformatf("the new tone is held by cell %0d", which));

@@ -1360,8 +1360,10 @@ package amq_tests_tone_pkg;
       deadline = env.cycle() + longint'(TARGET_SYMBOLS);
       which = -1;
       while (which < 0 && env.cycle() < deadline) begin
+        int nearest;
         wait_polled(64);
-        for (int c = 0; c < CELLS; c++) if (meter.last_port_lock[c]) which = c;
+        nearest = meter.nearest_cell(meter.tone_word(meter.tracks.size() - 1, env.cycle() - 1));
+        if (nearest >= 0 && meter.last_port_lock[nearest]) which = nearest;
       end
       if (which < 0) begin
         env.error("no cell locked to the second tone");
