@@ -157,3 +157,60 @@ a jump of the interpolator would shorten one period of the clock that the
 block itself runs on. Instead the code walks to 0 one step per cycle, and a
 64-stage shift register that fills during reset forces 0 at the end. Hold
 ``rst_n`` low for at least 65 cycles.
+
+Tone verification
+-----------------
+
+Every top-level test runs a tone lock monitor that reads the plant and the
+ports, never the cells' state. It fails any cycle in which ``tone0_lock`` or
+``tone1_lock`` is high while the plant's tones cannot hold that cell's weight
+at ``RFI_DET_THR``. A tone of line amplitude e at frequency f is taken to reach
+the slicer with amplitude 0.5 · e · \|T(f)\| · \|F(f)\|, where 0.5 is the
+reference slicer level, T the transformer high-pass and F the FFE of the MMSE
+solution for the plant's cable. The tracking weight holds a tone that rotates
+at Ω rad per symbol against the cell's word at β / sqrt(Ω² + β²) of its
+amplitude, with β = 2^-(W_TRACK+1), and without a tone it decays by (1 - β) per
+symbol. The monitor sums these amplitudes over the tones, lets the sum decay no
+faster than the weight, and allows lock while 4096 times its square is within
+6 dB of ``RFI_DET_THR``. The 6 dB cover the slicer level's spread around its
+reference within the AGC dead band and one gain code, and the equalizer's
+distance from its MMSE taps.
+
+The tone corner cases run on several seeds each:
+
+=============================  ==============================================  ==========================================
+Tests                          Stimulus                                        Pass condition
+=============================  ==============================================  ==========================================
+``tone_removed_pullin``,       -6 dB tone removed when a cell takes it, or     no lock after the removal, cell freed
+``tone_removed_tracking``      once its cell reports lock
+``tone_empty_handover``        ``ACQ_DET_THR`` at 0, so the scan hands over    no lock
+                               noise peaks
+``tone_burst_handover``        twelve 1,536-symbol bursts of a tone            no lock
+``tone_noise_100m``            line noise alone on 100 m, 120,000 symbols      no lock
+``tone_weak``                  tone at \|w\|² of 40 LSB at a bin centre        lock within 40,000 symbols
+``tone_dc_<f>_c<fc>_<cable>``  -6 dB tone at 0.5, 0.7 or 1.0 MHz, 20 kHz/ms,   25 dB within 40,000 symbols, then no
+                               transformer corner 100 or 200 kHz, a            decision error over 8,192 symbols
+                               1,024-symbol run every 8,192 symbols
+``tone_cross_*``               two -6 dB tones crossing at 20 kHz/ms each      25 dB for each tone at every
+                               way, one still and the other at 20 kHz/ms,      1,000-symbol point outside the crossing
+                               5 kHz/ms between them, or from 0.8 bin apart    window, no decision error
+``tone_cross_unkey``           one tone removed at the crossing, a new tone    the new tone reaches 25 dB within
+                               keyed after the duplicate and release dwells    40,000 symbols
+``tone_duplicate``             a tone stepped up while its cell's weight is    one cell freed, tone still at 25 dB
+                               held, so the scan hands it to the free cell
+``tone_start_<cable>_<n>``     one or two tones from link start, 10 m, 100 m   TRACK within 250,000 symbols of signal
+                                                                               detect, then 25 dB
+``tone_target_*``              the interference target, also at a quarter of   25 dB for each tone within 40,000
+                               the symbol rate and halfway between bins at     symbols
+                               ±200 ppm
+=============================  ==============================================  ==========================================
+
+The crossing window is the one that the interface specification states: it
+lasts while the tones are closer than 2^-W_TRACK/(2π) cycles per symbol and
+for 16,384 symbols after. The tones are keyed 240 kHz apart (0.8 bin for
+``tone_cross_wide``) and approach each other at 100 kHz/ms each, faster than
+any requirement, until they near the window. Points are therefore checked from
+40,000 symbols after keying and 8,192 symbols after the drifts of the case are
+set. Near the window both cells share both tones, so each tone's suppression is
+taken against the residual of both. Only the crossing at 20 kHz/ms each way
+must keep both cells throughout.
