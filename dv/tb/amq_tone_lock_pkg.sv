@@ -16,6 +16,7 @@ package amq_tone_lock_pkg;
   localparam real POWER_SCALE = 4096.0;
   localparam int RESPONSE_POINTS = 256;
   localparam int REPORT_LIMIT = 4;
+  localparam real SIGMA_PRESET = 0.0155;
 
   // Margin on the expected |w|^2, 6 dB
   //
@@ -145,10 +146,12 @@ package amq_tone_lock_pkg;
       solved = pulse.load(solved_cable);
       if (!solved) return;
 
-      // Floor the noise at the ADC step, so a quiet line keeps the solution regular
+      // Solve at the standard line noise or more, the noise that the presets are derived at.
+      // A quieter solution has less FFE gain at low frequencies than the preset that the
+      // equalizer starts from.
       noise_var = env.plant.awgn.sigma * env.plant.awgn.sigma;
-      if (noise_var < 1.0 / (12.0 * ADC_SCALE * ADC_SCALE))
-        noise_var = 1.0 / (12.0 * ADC_SCALE * ADC_SCALE);
+      if (noise_var < SIGMA_PRESET * SIGMA_PRESET) noise_var = SIGMA_PRESET * SIGMA_PRESET;
+      noise_var += 1.0 / (12.0 * ADC_SCALE * ADC_SCALE);
       solver = new();
       pulse.channel(PHASES / 2, h);
       solver.solve_channel(h, noise_var);
