@@ -42,20 +42,26 @@ module amq_dfe
   function automatic sum_t tap_term(input dfe_coef_t value, input symbol_t symbol,
                                     input logic enabled);
     sum_t wide;
+    sum_t term;
     wide = SUM_W'(value);
-    if (enabled && symbol == SYM_POS) return wide;
-    else if (enabled && symbol == SYM_NEG) return -wide;
-    else return '0;
+    if (enabled && symbol == SYM_POS) term = wide;
+    else if (enabled && symbol == SYM_NEG) term = -wide;
+    else term = '0;
+    return term;
   endfunction
 
   function automatic eq_t clip_eq(input sum_t value);
-    if (value > EQ_HIGH) return EQ_W'(EQ_HIGH);
-    else if (value < EQ_LOW) return EQ_W'(EQ_LOW);
-    else return EQ_W'(value);
+    eq_t clipped;
+    if (value > EQ_HIGH) clipped = EQ_W'(EQ_HIGH);
+    else if (value < EQ_LOW) clipped = EQ_W'(EQ_LOW);
+    else clipped = EQ_W'(value);
+    return clipped;
   endfunction
 
   function automatic logic outside_eq(input sum_t value);
-    return (value > EQ_HIGH) || (value < EQ_LOW);
+    logic outside;
+    outside = (value > EQ_HIGH) || (value < EQ_LOW);
+    return outside;
   endfunction
 
   dfe_coef_t                coef              [  DFE_TAPS];

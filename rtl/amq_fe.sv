@@ -26,9 +26,11 @@ module amq_fe
   localparam sample_t SAMPLE_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
   function automatic sample_t saturate(input logic signed [WIDE_W-1:0] value);
-    if (value > WIDE_W'(SAMPLE_MAX)) return SAMPLE_MAX;
-    if (value < WIDE_W'(SAMPLE_MIN)) return SAMPLE_MIN;
-    return SAMPLE_W'(value);
+    sample_t saturated;
+    if (value > WIDE_W'(SAMPLE_MAX)) saturated = SAMPLE_MAX;
+    else if (value < WIDE_W'(SAMPLE_MIN)) saturated = SAMPLE_MIN;
+    else saturated = SAMPLE_W'(value);
+    return saturated;
   endfunction
 
   // Capture the ADC code

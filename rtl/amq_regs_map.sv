@@ -59,7 +59,9 @@ module amq_regs_map
   function automatic logic [APB_DATA_W-1:0] merge_bytes(input logic [APB_DATA_W-1:0] old_word,
                                                         input logic [APB_DATA_W-1:0] mask,
                                                         input logic [APB_DATA_W-1:0] new_bits);
-    return (old_word & ~mask) | new_bits;
+    logic [APB_DATA_W-1:0] merged;
+    merged = (old_word & ~mask) | new_bits;
+    return merged;
   endfunction
 
   assign unused_bits = ^write_word[APB_DATA_W-1:30];

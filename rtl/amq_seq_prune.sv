@@ -88,18 +88,25 @@ module amq_seq_prune
   logic                           policy_start;
 
   function automatic logic [MAGNITUDE_W-1:0] ffe_magnitude(coef_t value);
-    return value[COEF_W-1] ? MAGNITUDE_W'(-value) : MAGNITUDE_W'(value);
+    logic [MAGNITUDE_W-1:0] magnitude;
+    if (value[COEF_W-1]) magnitude = MAGNITUDE_W'(-value);
+    else magnitude = MAGNITUDE_W'(value);
+    return magnitude;
   endfunction
 
   function automatic logic [MAGNITUDE_W-1:0] dfe_magnitude(dfe_coef_t value);
     logic [DFE_W-1:0] magnitude;
-    magnitude = value[DFE_W-1] ? DFE_W'(-value) : DFE_W'(value);
+    if (value[DFE_W-1]) magnitude = DFE_W'(-value);
+    else magnitude = DFE_W'(value);
     return MAGNITUDE_W'(magnitude);
   endfunction
 
   function automatic logic [MAGNITUDE_W-1:0] smaller(logic [MAGNITUDE_W-1:0] first,
                                                       logic [MAGNITUDE_W-1:0] second);
-    return (first < second) ? first : second;
+    logic [MAGNITUDE_W-1:0] least;
+    if (first < second) least = first;
+    else least = second;
+    return least;
   endfunction
 
   // Follow the timing hold, which starts the cycle after each hold start
