@@ -241,8 +241,10 @@ module amq_seq
   end
 
   assign dwell_count_enable = restart_counters || dwell_condition || (dwell_count != '0);
+  // Count every TRACK symbol up to saturation, so that a settle dwell raised in
+  // TRACK is measured from the TRACK entry
   assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) ||
-      ((state == ST_TRACK) && !settled);
+      ((state == ST_TRACK) && !(&symbols_in_state));
 
   // Decimate the strobe in TRACK once settled and the prune policy has ended,
   // a decimation of 0 acts as 1
