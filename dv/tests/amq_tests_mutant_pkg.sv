@@ -64,6 +64,45 @@ package amq_tests_mutant_pkg;
   localparam int NYQUIST_WORD = 2 ** (NCO_W - 1);
   localparam int NYQUIST_WATCH = 60_000;
 
+  // Settle dwell raised in TRACK, with the prune policy off so the decimation follows the dwell
+  localparam logic [31:0] CTRL_PRUNE_EN = 32'h0000_0020;
+  localparam int SHORT_DWELL = 1_024;
+  localparam int RAISE_AFTER = 4_096;
+  localparam int RAISED_DWELL = 3_072;
+  localparam int DWELL_MARGIN = 2_048;
+  localparam int STROBE_WATCH = 1_024;
+  localparam int DECIMATION = 16;
+  localparam int WRITE_SETTLE = 16;
+
+  // Tone handed to a cell and freed again
+  localparam real FREE_TONE_HZ = 20.0 * 125.0e6 / 128.0;
+  localparam real FREE_TONE_VOLTS = 0.25;
+  localparam int CELL_TIMEOUT = 60_000;
+  localparam int CELL_RUN = 2_048;
+  localparam int FREE_WATCH = 1_024;
+
+  // Held registers seen to change where the specification holds them, by the bound probe
+  int unsigned counter_changes;
+  int unsigned mse_changes;
+  int unsigned cell_changes[CELLS];
+  int unsigned cell_frees[CELLS];
+  bit [CELLS-1:0] cells_running;
+  int unsigned strobes;
+
+  // Count the changes of one cycle, called by the probe at every rising edge
+  function automatic void probe_take(bit counter_changed, bit mse_changed, bit strobe,
+                                     bit [CELLS-1:0] running, bit [CELLS-1:0] cell_changed,
+                                     bit [CELLS-1:0] cell_freed);
+    counter_changes += counter_changed;
+    mse_changes += mse_changed;
+    strobes += strobe;
+    cells_running = running;
+    for (int c = 0; c < CELLS; c++) begin
+      cell_changes[c] += cell_changed[c];
+      cell_frees[c] += cell_freed[c];
+    end
+  endfunction
+
   class amq_mutant_tests;
 
     // Shared steps
@@ -533,6 +572,125 @@ package amq_tests_mutant_pkg;
       if (!locked) env.error("no cell reported lock on the tone");
     endtask
 
+
+    // Registers that the specification holds, counted by the probe since the last reset
+    static function void check_held(amq_env env);
+      env.note($sformatf(
+               "held registers changed: symbol count %0d, MSE stage %0d, free cells %0d and %0d",
+               counter_changes,
+               mse_changes,
+               cell_changes[0],
+               cell_changes[1]
+               ));
+      if (counter_changes != 0)
+        env.error($sformatf(
+                  "symbol count changed in %0d cycles outside BLIND and TRACK", counter_changes));
+      if (mse_changes != 0)
+        env.error($sformatf("MSE estimator stage changed in %0d cycles of IDLE and AGC",
+                            mse_changes));
+      for (int c = 0; c < CELLS; c++)
+        if (cell_changes[c] != 0)
+          env.error($sformatf("free cell %0d: regressor stage changed in %0d cycles", c,
+                              cell_changes[c]));
+    endfunction
+
+    // Count strobes over a number of symbols
+    static task count_strobes(amq_env env, int symbols, output int counted);
+      int unsigned first = strobes;
+      env.wait_cycles(symbols);
+      counted = int'(strobes - first);
+    endtask
+
+    // Settle dwell raised in TRACK
+    //
+    // The strobe comes on every symbol during the first SETTLE_DWELL symbols of TRACK. A dwell
+    // raised below the symbols already spent in TRACK keeps the decimation, and one raised
+    // above them brings the strobe back on every symbol until TRACK reaches it.
+    static task settle_dwell_raise(amq_env env);
+      logic [31:0] ctrl_no_prune = CTRL_RESET_VALUE & ~CTRL_PRUNE_EN;
+      longint entry;
+      int counted;
+      int raised;
+      bit ready;
+
+      env.note("settle dwell raised twice in TRACK, prune policy off, 10m cable");
+      if (!setup_line(env, "10m", 0.0)) return;
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_CTRL, ctrl_no_prune);
+      write_ok(env, REG_SETTLE_DWELL, SHORT_DWELL);
+      write_ok(env, REG_DECIM, DECIMATION);
+      wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+      if (!ready) return;
+      entry = env.cycle();
+
+      // Raise the dwell to below the symbols spent in TRACK
+      env.wait_cycles(RAISE_AFTER);
+      write_ok(env, REG_SETTLE_DWELL, RAISED_DWELL);
+      env.wait_cycles(WRITE_SETTLE);
+      count_strobes(env, STROBE_WATCH, counted);
+      env.note($sformatf("dwell %0d after %0d TRACK symbols: %0d strobes in %0d symbols",
+                         RAISED_DWELL, env.cycle() - entry - STROBE_WATCH, counted,
+                         STROBE_WATCH));
+      if (counted > STROBE_WATCH / DECIMATION + 1)
+        env.error($sformatf("%0d strobes in %0d symbols, at most %0d expected", counted,
+                            STROBE_WATCH, STROBE_WATCH / DECIMATION + 1));
+
+      // Raise it above them, and the strobe comes on every symbol until TRACK reaches it
+      raised = int'(env.cycle() - entry) + STROBE_WATCH + DWELL_MARGIN;
+      write_ok(env, REG_SETTLE_DWELL, raised);
+      env.wait_cycles(WRITE_SETTLE);
+      count_strobes(env, STROBE_WATCH, counted);
+      env.note($sformatf("dwell %0d: %0d strobes in %0d symbols", raised, counted,
+                         STROBE_WATCH));
+      if (counted != STROBE_WATCH)
+        env.error($sformatf("%0d strobes in %0d symbols inside the dwell", counted,
+                            STROBE_WATCH));
+      env.wait_cycles(DWELL_MARGIN + STROBE_WATCH);
+      count_strobes(env, STROBE_WATCH, counted);
+      env.note($sformatf("after the dwell: %0d strobes in %0d symbols", counted, STROBE_WATCH));
+      if (counted > STROBE_WATCH / DECIMATION + 1)
+        env.error($sformatf("%0d strobes in %0d symbols after the dwell", counted,
+                            STROBE_WATCH));
+      check_held(env);
+    endtask
+
+    // Tone cell freed in TRACK
+    //
+    // A free cell has every enable off, so its regressor stage holds the phasor that it held
+    // when the cell was freed.
+    static task free_cell_hold(amq_env env);
+      logic [31:0] ctrl_off = CTRL_RESET_VALUE & ~CTRL_RFI_EN;
+      longint start;
+      bit ready;
+
+      env.note($sformatf("tone at %.2f MHz taken by a cell, cells freed by RFI_EN, 10m cable",
+                         FREE_TONE_HZ / 1.0e6));
+      if (!setup_line(env, "10m", 0.0)) return;
+      env.reset(RESET_CYCLES);
+      wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+      if (!ready) return;
+      void'(env.plant.add_tone(FREE_TONE_VOLTS, FREE_TONE_HZ, 0.0, env.plant.clock.now_ns));
+
+      // Wait for a cell to run, and let it run a while
+      start = env.cycle();
+      while (cells_running == '0 && env.cycle() - start < longint'(CELL_TIMEOUT))
+        env.wait_cycles(STATE_POLL);
+      if (cells_running == '0) begin
+        env.error($sformatf("no cell ran within %0d symbols of the tone", CELL_TIMEOUT));
+        return;
+      end
+      env.note($sformatf("cells running 0b%02b after %0d symbols", cells_running,
+                         env.cycle() - start));
+      env.wait_cycles(CELL_RUN);
+
+      // Free the cells and watch them
+      write_ok(env, REG_CTRL, ctrl_off);
+      env.wait_cycles(FREE_WATCH);
+      env.note($sformatf("cells freed %0d and %0d times", cell_frees[0], cell_frees[1]));
+      if (cell_frees[0] + cell_frees[1] == 0) env.error("no running cell was freed");
+      check_held(env);
+    endtask
+
   endclass
 
   // Test names and their runs
@@ -546,8 +704,120 @@ package amq_tests_mutant_pkg;
       "tr_integral_clip": amq_mutant_tests::tr_integral_clip(env);
       "tr_freq_bound": amq_mutant_tests::tr_freq_bound(env);
       "nyquist_tone": amq_mutant_tests::nyquist_tone(env);
+      "settle_dwell_raise": amq_mutant_tests::settle_dwell_raise(env);
+      "free_cell_hold": amq_mutant_tests::free_cell_hold(env);
       default: found = 1'b0;
     endcase
   endtask
 
 endpackage
+
+// Probe of registers that the specification holds
+module amq_mutant_probe
+  import amq_pkg::*;
+#(
+    parameter int REGRESSOR_DELAY = BCAST_LAT - (FE_LAT + FFE_CURSOR + FFE_LAT) + 2
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input state_e                                 state,
+    input logic                                   strobe,
+    input logic        [             DWELL_W-1:0] symbols_in_state,
+    input logic        [          2*EQ_W-2:0] square_held,
+    input logic        [                   15:0] reciprocal_held,
+    input logic        [   $clog2(LEVEL_W)-1:0] exponent_held,
+    input logic                                   level_zero_held,
+    input logic        [               CELLS-1:0] running,
+    input logic signed [              SINE_W-1:0] cos0            [REGRESSOR_DELAY],
+    input logic signed [              SINE_W-1:0] sin0            [REGRESSOR_DELAY],
+    input logic signed [              SINE_W-1:0] cos1            [REGRESSOR_DELAY],
+    input logic signed [              SINE_W-1:0] sin1            [REGRESSOR_DELAY],
+    input logic        [                     1:0] sine_valid0,
+    input logic        [                     1:0] sine_valid1,
+    input logic        [     REGRESSOR_DELAY-1:0] regressor_valid0,
+    input logic        [     REGRESSOR_DELAY-1:0] regressor_valid1
+);
+
+  logic signed [      SINE_W-1:0] cos_last      [CELLS][REGRESSOR_DELAY];
+  logic signed [      SINE_W-1:0] sin_last      [CELLS][REGRESSOR_DELAY];
+  logic        [             1:0] sine_valid_last[CELLS];
+  logic        [REGRESSOR_DELAY-1:0] regressor_valid_last[CELLS];
+  logic        [2*EQ_W+15+$clog2(LEVEL_W):0] mse_stage;
+  logic        [2*EQ_W+15+$clog2(LEVEL_W):0] mse_last;
+  logic        [     DWELL_W-1:0] count_last;
+  state_e                         state_last;
+  state_e                         state_before;
+  logic        [       CELLS-1:0] running_last;
+  int unsigned                    since_reset;
+
+  assign mse_stage = {square_held, reciprocal_held, exponent_held, level_zero_held};
+
+  // Compare with the last cycle, leaving out the reset and the cycle after it
+  always @(posedge clk) begin
+    bit [CELLS-1:0] cell_changed;
+    bit [CELLS-1:0] cell_freed;
+    bit counter_changed;
+    bit mse_changed;
+    bit checking;
+
+    checking = rst_n === 1'b1 && since_reset > 1;
+    counter_changed = checking && state == state_last &&
+        !(state inside {ST_BLIND, ST_TRACK}) && symbols_in_state !== count_last &&
+        symbols_in_state !== '0;
+    mse_changed = checking && (state_last inside {ST_IDLE, ST_AGC}) &&
+        (state_before inside {ST_IDLE, ST_AGC}) && mse_stage !== mse_last;
+    cell_changed[0] = sine_valid0 !== sine_valid_last[0] ||
+        regressor_valid0 !== regressor_valid_last[0];
+    cell_changed[1] = sine_valid1 !== sine_valid_last[1] ||
+        regressor_valid1 !== regressor_valid_last[1];
+    for (int k = 0; k < REGRESSOR_DELAY; k++) begin
+      cell_changed[0] |= cos0[k] !== cos_last[0][k] || sin0[k] !== sin_last[0][k];
+      cell_changed[1] |= cos1[k] !== cos_last[1][k] || sin1[k] !== sin_last[1][k];
+    end
+    for (int c = 0; c < CELLS; c++) begin
+      cell_changed[c] &= checking && !running_last[c];
+      cell_freed[c] = checking && running_last[c] && !running[c];
+    end
+    amq_tests_mutant_pkg::probe_take(counter_changed, mse_changed, strobe === 1'b1,
+                                     running & {CELLS{checking}}, cell_changed, cell_freed);
+
+    since_reset <= (rst_n === 1'b1) ? since_reset + 1 : 0;
+    count_last <= symbols_in_state;
+    state_before <= state_last;
+    state_last <= state;
+    mse_last <= mse_stage;
+    running_last <= running;
+    sine_valid_last[0] <= sine_valid0;
+    sine_valid_last[1] <= sine_valid1;
+    regressor_valid_last[0] <= regressor_valid0;
+    regressor_valid_last[1] <= regressor_valid1;
+    for (int k = 0; k < REGRESSOR_DELAY; k++) begin
+      cos_last[0][k] <= cos0[k];
+      sin_last[0][k] <= sin0[k];
+      cos_last[1][k] <= cos1[k];
+      sin_last[1][k] <= sin1[k];
+    end
+  end
+
+endmodule
+
+bind amq_eq amq_mutant_probe u_mutant_probe (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .state           (u_seq.state),
+    .strobe          (u_seq.ctrl.strobe),
+    .symbols_in_state(u_seq.symbols_in_state),
+    .square_held     (u_dfe.u_mse.square_held),
+    .reciprocal_held (u_dfe.u_mse.reciprocal_held),
+    .exponent_held   (u_dfe.u_mse.exponent_held),
+    .level_zero_held (u_dfe.u_mse.level_zero_held),
+    .running         ({u_rfi.g_cell[1].u_cell.running, u_rfi.g_cell[0].u_cell.running}),
+    .cos0            (u_rfi.g_cell[0].u_cell.regressor_cos),
+    .sin0            (u_rfi.g_cell[0].u_cell.regressor_sin),
+    .cos1            (u_rfi.g_cell[1].u_cell.regressor_cos),
+    .sin1            (u_rfi.g_cell[1].u_cell.regressor_sin),
+    .sine_valid0     (u_rfi.g_cell[0].u_cell.sine_valid),
+    .sine_valid1     (u_rfi.g_cell[1].u_cell.sine_valid),
+    .regressor_valid0(u_rfi.g_cell[0].u_cell.regressor_valid),
+    .regressor_valid1(u_rfi.g_cell[1].u_cell.regressor_valid)
+);
