@@ -259,7 +259,11 @@ TRACK and while the prune policy runs. After that it comes on one symbol in
 ``DECIM.DECIM`` (a value of 0 acts as 1): the symbols after the settle dwell
 are counted from 0, and the strobe comes on those whose count is a multiple of
 ``DECIM.DECIM``. With ``CTRL.PRUNE_EN`` at 0 the decimation applies from the
-end of the settle dwell.
+end of the settle dwell. The symbols of TRACK are counted from its entry,
+so a ``SETTLE_DWELL`` written in TRACK is compared with that count. A value
+below it keeps the decimation, and a larger value brings the strobe back on
+every symbol until TRACK reaches it. The sequencer counts the symbols of a
+state only in BLIND and TRACK, and holds the count in the other states.
 
 Every coefficient write that a strobe causes lands in one clock cycle. If the
 decision broadcast brings the strobe symbol in cycle T, the FFE tap, the DFE
@@ -448,7 +452,9 @@ never changes the arithmetic on live taps. The cursor tap is never pruned.
 
 The MSE estimate averages e²/A² with a time constant of 2^``MSE_CFG.SHIFT``
 symbols, over symbols that are not erased or guarded. It reads 0xFFFF after
-reset, in IDLE and in AGC. Each sample e²/A² keeps 8 fractional bits below
+reset, in IDLE and in AGC. The estimator loads its capture of e² and of the
+reciprocal of A² only for symbols that enter the average, so in IDLE and AGC
+it holds them. Each sample e²/A² keeps 8 fractional bits below
 the port LSB, the average keeps 16, and the port value is rounded to the
 nearest LSB. The estimate is checked against a floating-point leaky average of
 e²/A² with the same time constant, taken from the slicer values: averaged over
