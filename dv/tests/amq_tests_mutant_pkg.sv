@@ -81,6 +81,16 @@ package amq_tests_mutant_pkg;
   localparam int CELL_RUN = 2_048;
   localparam int FREE_WATCH = 1_024;
 
+  // AGC windows: the six samples between a window's end and the new gain are left out
+  localparam int AGC_GAP = 6;
+  localparam int AGC_WATCH = 60_000;
+  localparam int AGC_STEPS_NEEDED = 3;
+
+  // Prune policy on 10m: at most 9 of the 26 taps stay live
+  localparam int POLICY_TIMEOUT = 600_000;
+  localparam int POLICY_POLL = 1_024;
+  localparam int LIVE_TAPS_MAX = 9;
+
   // Held registers seen to change where the specification holds them, by the bound probe
   int unsigned counter_changes;
   int unsigned mse_changes;
@@ -691,6 +701,78 @@ package amq_tests_mutant_pkg;
       check_held(env);
     endtask
 
+
+    // AGC steps spaced by whole windows and the six samples left out
+    //
+    // A window ends, its step reaches pga_gain three cycles later, and the next window starts
+    // with the first sample at the new gain. Steps are therefore 6 + m 2^WINDOW cycles apart.
+    static task agc_step_spacing(amq_env env);
+      logic [31:0] window_reg;
+      longint last_step = -1;
+      int window;
+      int previous;
+      int steps = 0;
+      int spaced = 0;
+
+      env.note("AGC steps after reset, 100m cable");
+      if (!setup_line(env, "100m", 0.0)) return;
+      env.reset(RESET_CYCLES);
+      read_ok(env, REG_AGC_WINDOW, window_reg);
+      window = 1 << window_reg[3:0];
+      previous = int'(env.dut.pga_gain);
+      for (int n = 0; n < AGC_WATCH; n++) begin
+        @(negedge env.dut.clk);
+        if (int'(env.dut.pga_gain) == previous) continue;
+        previous = int'(env.dut.pga_gain);
+        steps++;
+        if (last_step >= 0) begin
+          spaced++;
+          if ((env.cycle() - last_step - AGC_GAP) % window != 0 ||
+              env.cycle() - last_step < window + AGC_GAP)
+            env.error($sformatf("AGC steps %0d cycles apart, 6 plus a multiple of %0d expected",
+                                env.cycle() - last_step, window));
+        end
+        last_step = env.cycle();
+      end
+      env.note($sformatf("%0d AGC steps, %0d spacings checked, window %0d, pga_gain %0d",
+                         steps, spaced, window, previous));
+      if (steps < AGC_STEPS_NEEDED)
+        env.error($sformatf("%0d AGC steps, at least %0d needed for the check", steps,
+                            AGC_STEPS_NEEDED));
+    endtask
+
+    // Live taps at the end of the prune policy on 10m
+    //
+    // The strobe comes on every symbol while the policy runs and is decimated once it ends.
+    static task prune_policy_end(amq_env env);
+      logic [31:0] mask;
+      longint start;
+      int counted = STROBE_WATCH;
+      int live;
+      bit ready;
+
+      env.note("prune policy to its end in TRACK, 10m cable");
+      if (!setup_line(env, "10m", 0.0)) return;
+      env.reset(RESET_CYCLES);
+      wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+      if (!ready) return;
+      start = env.cycle();
+      while (counted > STROBE_WATCH / DECIMATION + 1 &&
+             env.cycle() - start < longint'(POLICY_TIMEOUT))
+        count_strobes(env, STROBE_WATCH, counted);
+      if (counted > STROBE_WATCH / DECIMATION + 1) begin
+        env.error($sformatf("strobe not decimated within %0d symbols of TRACK", POLICY_TIMEOUT));
+        return;
+      end
+      read_ok(env, REG_TAP_MASK, mask);
+      live = $countones(mask[25:0]);
+      env.note($sformatf("policy ended within %0d symbols of TRACK, TAP_MASK 0x%07h, %0d live",
+                         env.cycle() - start, mask[25:0], live));
+      if (live > LIVE_TAPS_MAX)
+        env.error($sformatf("%0d taps live after the policy, at most %0d expected", live,
+                            LIVE_TAPS_MAX));
+    endtask
+
   endclass
 
   // Test names and their runs
@@ -706,6 +788,8 @@ package amq_tests_mutant_pkg;
       "nyquist_tone": amq_mutant_tests::nyquist_tone(env);
       "settle_dwell_raise": amq_mutant_tests::settle_dwell_raise(env);
       "free_cell_hold": amq_mutant_tests::free_cell_hold(env);
+      "agc_step_spacing": amq_mutant_tests::agc_step_spacing(env);
+      "prune_policy_end": amq_mutant_tests::prune_policy_end(env);
       default: found = 1'b0;
     endcase
   endtask

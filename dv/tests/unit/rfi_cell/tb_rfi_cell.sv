@@ -12,6 +12,9 @@ module tb;
   localparam real WORD = 16777216.0;
   localparam real DRIFT = 1.28e-9;  // 20 kHz/ms in cycles per symbol per symbol
   localparam int WINDOW = 4096;
+  localparam int EQ_MAX_CODE = 2 ** (EQ_W - 1) - 1;
+  localparam int EQ_MIN_CODE = -(2 ** (EQ_W - 1));
+  localparam int CLIP_JUMP = 2 ** (EQ_W - 1);
 
   logic                  clk;
   logic                  rst_n;
@@ -541,6 +544,36 @@ module tb;
     expect_true(pullin, "pull-in continues after the freeze");
   endtask
 
+  // Estimate held at the bounds of s3.10
+  //
+  // The FFE output clips a tone of amplitude 12, and its fundamental of about 10 takes the
+  // weight past the equalized range. The estimate then saturates at the bounds, and a wrap
+  // shows as a jump of nearly the full range between two symbols, where the tone moves it by
+  // at most 2 pi f |w|.
+  task automatic test_clip();
+    int previous;
+    int jumps = 0;
+    int at_low = 0;
+    int at_high = 0;
+    int largest = 0;
+    start_test(12.0, 7.0 * BIN, 0.0, 0.02);
+    give_bin(7);
+    run(16384);
+    previous = int'(estimate);
+    for (int n = 0; n < WINDOW; n++) begin
+      step();
+      if (int'(estimate) == int'(EQ_MIN_CODE)) at_low++;
+      if (int'(estimate) == int'(EQ_MAX_CODE)) at_high++;
+      if ((int'(estimate) - previous) ** 2 > largest) largest = (int'(estimate) - previous) ** 2;
+      if ((int'(estimate) - previous) ** 2 > CLIP_JUMP ** 2) jumps++;
+      previous = int'(estimate);
+    end
+    $display("  estimate at the lower bound %0d times, at the upper %0d, %0d jumps, largest %0d",
+             at_low, at_high, jumps, int'($sqrt(real'(largest))));
+    expect_true(at_low > 0 && at_high > 0, "estimate reaches both bounds");
+    expect_true(jumps == 0, "estimate never wraps");
+  endtask
+
   // A tone 1 dB above the detection threshold locks
   task automatic test_weak();
     int locked_at;
@@ -579,6 +612,7 @@ module tb;
       "run": test_run();
       "freeze": test_freeze();
       "weak": test_weak();
+      "clip": test_clip();
       default: begin
         $display("  unknown test %s", name);
         failures++;
@@ -588,7 +622,7 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[11] = '{
+  localparam string TESTS[12] = '{
       "pullin",
       "drift",
       "suppression",
@@ -599,7 +633,8 @@ module tb;
       "pullin_noise",
       "run",
       "freeze",
-      "weak"
+      "weak",
+      "clip"
   };
 
   initial begin
