@@ -35,6 +35,7 @@ else
 fi
 
 check coverage
+check mutants
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

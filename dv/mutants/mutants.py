@@ -590,7 +590,11 @@ def run(args):
     for row in rows:
         suite_name, _, test = row["test"].partition("/")
         suite = known.get(suite_name)
-        if suite is None or test not in suite["tests"]:
+        if row["test"] == "equivalent":
+            verdicts[row["id"]] = prove(row, work)
+            print(f"{row['id']} {verdicts[row['id']][0]}: {row['file']}:{row['line']} "
+                  f"{row['operator']}, {verdicts[row['id']][1]}", flush=True)
+        elif suite is None or test not in suite["tests"]:
             verdicts[row["id"]] = ("waiting", f"test {row['test']} is not in the suites")
         elif row["file"] not in listed_files(suite["lists"]):
             verdicts[row["id"]] = ("waiting", f"{row['file']} is not in suite {suite_name}")
@@ -639,11 +643,32 @@ def run(args):
         if verdict == "waiting":
             print(f"{row['id']} waiting: {detail}")
     (work / "results.tsv").write_text("\n".join(lines) + "\n")
-    order = ["killed", "survived", "not built", "timed out", "line gone", "no baseline",
-             "no verdict", "waiting"]
+    order = ["killed", "equivalent", "survived", "not built", "timed out", "line gone",
+             "no baseline", "no verdict", "not proved", "waiting"]
     print("mutants: " + ", ".join(f"{counts.get(verdict, 0)} {verdict}" for verdict in order))
-    failing = sum(counts.get(verdict, 0) for verdict in order[1:-1])
+    failing = sum(counts.get(verdict, 0) for verdict in order[2:-1])
     return 1 if failing else 0
+
+
+def prove(row, work):
+    """Prove an equivalent row with its own equivalence check, on a copy in the check folder."""
+    script = ROOT / "dv" / "mutants" / f"{row['id']}.eqy"
+    if not script.is_file():
+        return "not proved", f"no {script.relative_to(ROOT)}"
+    folder = work / "check" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    problem, detail = apply_row(row, folder / "rtl")
+    if problem:
+        return problem, detail
+    start = time.time()
+    result = subprocess.run(["eqy", "-f", "-d", str(work / f"eqy_{row['id']}"), str(script)],
+                            cwd=ROOT, capture_output=True, text=True)
+    seconds = int(time.time() - start)
+    if result.returncode == 0:
+        return "equivalent", f"{detail}, proved by {script.name} ({seconds} s)"
+    return "not proved", f"{detail}, {script.name} exit {result.returncode} ({seconds} s)"
 
 
 def compile_copy(folder, file_name):
