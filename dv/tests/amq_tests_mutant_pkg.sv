@@ -596,12 +596,12 @@ package amq_tests_mutant_pkg;
         env.error($sformatf(
                   "symbol count changed in %0d cycles outside BLIND and TRACK", counter_changes));
       if (mse_changes != 0)
-        env.error($sformatf("MSE estimator stage changed in %0d cycles of IDLE and AGC",
-                            mse_changes));
+        env.error($sformatf("MSE estimator stage changed in %0d cycles of IDLE and AGC", mse_changes
+                  ));
       for (int c = 0; c < CELLS; c++)
-        if (cell_changes[c] != 0)
-          env.error($sformatf("free cell %0d: regressor stage changed in %0d cycles", c,
-                              cell_changes[c]));
+      if (cell_changes[c] != 0)
+        env.error($sformatf(
+                  "free cell %0d: regressor stage changed in %0d cycles", c, cell_changes[c]));
     endfunction
 
     // Count strobes over a number of symbols
@@ -638,29 +638,34 @@ package amq_tests_mutant_pkg;
       write_ok(env, REG_SETTLE_DWELL, RAISED_DWELL);
       env.wait_cycles(WRITE_SETTLE);
       count_strobes(env, STROBE_WATCH, counted);
-      env.note($sformatf("dwell %0d after %0d TRACK symbols: %0d strobes in %0d symbols",
-                         RAISED_DWELL, env.cycle() - entry - STROBE_WATCH, counted,
-                         STROBE_WATCH));
+      env.note($sformatf(
+               "dwell %0d after %0d TRACK symbols: %0d strobes in %0d symbols",
+               RAISED_DWELL,
+               env.cycle() - entry - STROBE_WATCH,
+               counted,
+               STROBE_WATCH
+               ));
       if (counted > STROBE_WATCH / DECIMATION + 1)
-        env.error($sformatf("%0d strobes in %0d symbols, at most %0d expected", counted,
-                            STROBE_WATCH, STROBE_WATCH / DECIMATION + 1));
+        env.error($sformatf(
+                  "%0d strobes in %0d symbols, at most %0d expected",
+                  counted,
+                  STROBE_WATCH,
+                  STROBE_WATCH / DECIMATION + 1
+                  ));
 
       // Raise it above them, and the strobe comes on every symbol until TRACK reaches it
       raised = int'(env.cycle() - entry) + STROBE_WATCH + DWELL_MARGIN;
       write_ok(env, REG_SETTLE_DWELL, raised);
       env.wait_cycles(WRITE_SETTLE);
       count_strobes(env, STROBE_WATCH, counted);
-      env.note($sformatf("dwell %0d: %0d strobes in %0d symbols", raised, counted,
-                         STROBE_WATCH));
+      env.note($sformatf("dwell %0d: %0d strobes in %0d symbols", raised, counted, STROBE_WATCH));
       if (counted != STROBE_WATCH)
-        env.error($sformatf("%0d strobes in %0d symbols inside the dwell", counted,
-                            STROBE_WATCH));
+        env.error($sformatf("%0d strobes in %0d symbols inside the dwell", counted, STROBE_WATCH));
       env.wait_cycles(DWELL_MARGIN + STROBE_WATCH);
       count_strobes(env, STROBE_WATCH, counted);
       env.note($sformatf("after the dwell: %0d strobes in %0d symbols", counted, STROBE_WATCH));
       if (counted > STROBE_WATCH / DECIMATION + 1)
-        env.error($sformatf("%0d strobes in %0d symbols after the dwell", counted,
-                            STROBE_WATCH));
+        env.error($sformatf("%0d strobes in %0d symbols after the dwell", counted, STROBE_WATCH));
       check_held(env);
     endtask
 
@@ -673,8 +678,10 @@ package amq_tests_mutant_pkg;
       longint start;
       bit ready;
 
-      env.note($sformatf("tone at %.2f MHz taken by a cell, cells freed by RFI_EN, 10m cable",
-                         FREE_TONE_HZ / 1.0e6));
+      env.note(
+          $sformatf(
+          "tone at %.2f MHz taken by a cell, cells freed by RFI_EN, 10m cable", FREE_TONE_HZ / 1.0e6
+          ));
       if (!setup_line(env, "10m", 0.0)) return;
       env.reset(RESET_CYCLES);
       wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
@@ -689,8 +696,8 @@ package amq_tests_mutant_pkg;
         env.error($sformatf("no cell ran within %0d symbols of the tone", CELL_TIMEOUT));
         return;
       end
-      env.note($sformatf("cells running 0b%02b after %0d symbols", cells_running,
-                         env.cycle() - start));
+      env.note($sformatf(
+               "cells running 0b%02b after %0d symbols", cells_running, env.cycle() - start));
       env.wait_cycles(CELL_RUN);
 
       // Free the cells and watch them
@@ -718,7 +725,7 @@ package amq_tests_mutant_pkg;
       if (!setup_line(env, "100m", 0.0)) return;
       env.reset(RESET_CYCLES);
       read_ok(env, REG_AGC_WINDOW, window_reg);
-      window = 1 << window_reg[3:0];
+      window   = 1 << window_reg[3:0];
       previous = int'(env.dut.pga_gain);
       for (int n = 0; n < AGC_WATCH; n++) begin
         @(negedge env.dut.clk);
@@ -729,16 +736,24 @@ package amq_tests_mutant_pkg;
           spaced++;
           if ((env.cycle() - last_step - AGC_GAP) % window != 0 ||
               env.cycle() - last_step < window + AGC_GAP)
-            env.error($sformatf("AGC steps %0d cycles apart, 6 plus a multiple of %0d expected",
-                                env.cycle() - last_step, window));
+            env.error($sformatf(
+                      "AGC steps %0d cycles apart, 6 plus a multiple of %0d expected",
+                      env.cycle() - last_step,
+                      window
+                      ));
         end
         last_step = env.cycle();
       end
-      env.note($sformatf("%0d AGC steps, %0d spacings checked, window %0d, pga_gain %0d",
-                         steps, spaced, window, previous));
+      env.note($sformatf(
+               "%0d AGC steps, %0d spacings checked, window %0d, pga_gain %0d",
+               steps,
+               spaced,
+               window,
+               previous
+               ));
       if (steps < AGC_STEPS_NEEDED)
-        env.error($sformatf("%0d AGC steps, at least %0d needed for the check", steps,
-                            AGC_STEPS_NEEDED));
+        env.error($sformatf(
+                  "%0d AGC steps, at least %0d needed for the check", steps, AGC_STEPS_NEEDED));
     endtask
 
     // Live taps at the end of the prune policy on 10m
@@ -766,11 +781,15 @@ package amq_tests_mutant_pkg;
       end
       read_ok(env, REG_TAP_MASK, mask);
       live = $countones(mask[25:0]);
-      env.note($sformatf("policy ended within %0d symbols of TRACK, TAP_MASK 0x%07h, %0d live",
-                         env.cycle() - start, mask[25:0], live));
+      env.note($sformatf(
+               "policy ended within %0d symbols of TRACK, TAP_MASK 0x%07h, %0d live",
+               env.cycle() - start,
+               mask[25:0],
+               live
+               ));
       if (live > LIVE_TAPS_MAX)
-        env.error($sformatf("%0d taps live after the policy, at most %0d expected", live,
-                            LIVE_TAPS_MAX));
+        env.error($sformatf(
+                  "%0d taps live after the policy, at most %0d expected", live, LIVE_TAPS_MAX));
     endtask
 
   endclass
@@ -802,37 +821,37 @@ module amq_mutant_probe
 #(
     parameter int REGRESSOR_DELAY = BCAST_LAT - (FE_LAT + FFE_CURSOR + FFE_LAT) + 2
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input state_e                                 state,
-    input logic                                   strobe,
-    input logic        [             DWELL_W-1:0] symbols_in_state,
-    input logic        [          2*EQ_W-2:0] square_held,
-    input logic        [                   15:0] reciprocal_held,
-    input logic        [   $clog2(LEVEL_W)-1:0] exponent_held,
-    input logic                                   level_zero_held,
-    input logic        [               CELLS-1:0] running,
-    input logic signed [              SINE_W-1:0] cos0            [REGRESSOR_DELAY],
-    input logic signed [              SINE_W-1:0] sin0            [REGRESSOR_DELAY],
-    input logic signed [              SINE_W-1:0] cos1            [REGRESSOR_DELAY],
-    input logic signed [              SINE_W-1:0] sin1            [REGRESSOR_DELAY],
-    input logic        [                     1:0] sine_valid0,
-    input logic        [                     1:0] sine_valid1,
-    input logic        [     REGRESSOR_DELAY-1:0] regressor_valid0,
-    input logic        [     REGRESSOR_DELAY-1:0] regressor_valid1
+    input logic                              clk,
+    input logic                              rst_n,
+    input state_e                            state,
+    input logic                              strobe,
+    input logic        [        DWELL_W-1:0] symbols_in_state,
+    input logic        [         2*EQ_W-2:0] square_held,
+    input logic        [               15:0] reciprocal_held,
+    input logic        [$clog2(LEVEL_W)-1:0] exponent_held,
+    input logic                              level_zero_held,
+    input logic        [          CELLS-1:0] running,
+    input logic signed [         SINE_W-1:0] cos0            [REGRESSOR_DELAY],
+    input logic signed [         SINE_W-1:0] sin0            [REGRESSOR_DELAY],
+    input logic signed [         SINE_W-1:0] cos1            [REGRESSOR_DELAY],
+    input logic signed [         SINE_W-1:0] sin1            [REGRESSOR_DELAY],
+    input logic        [                1:0] sine_valid0,
+    input logic        [                1:0] sine_valid1,
+    input logic        [REGRESSOR_DELAY-1:0] regressor_valid0,
+    input logic        [REGRESSOR_DELAY-1:0] regressor_valid1
 );
 
-  logic signed [      SINE_W-1:0] cos_last      [CELLS][REGRESSOR_DELAY];
-  logic signed [      SINE_W-1:0] sin_last      [CELLS][REGRESSOR_DELAY];
-  logic        [             1:0] sine_valid_last[CELLS];
-  logic        [REGRESSOR_DELAY-1:0] regressor_valid_last[CELLS];
+  logic signed [                 SINE_W-1:0] cos_last            [CELLS] [REGRESSOR_DELAY];
+  logic signed [                 SINE_W-1:0] sin_last            [CELLS] [REGRESSOR_DELAY];
+  logic        [                        1:0] sine_valid_last     [CELLS];
+  logic        [        REGRESSOR_DELAY-1:0] regressor_valid_last[CELLS];
   logic        [2*EQ_W+15+$clog2(LEVEL_W):0] mse_stage;
   logic        [2*EQ_W+15+$clog2(LEVEL_W):0] mse_last;
-  logic        [     DWELL_W-1:0] count_last;
-  state_e                         state_last;
-  state_e                         state_before;
-  logic        [       CELLS-1:0] running_last;
-  int unsigned                    since_reset;
+  logic        [                DWELL_W-1:0] count_last;
+  state_e                                    state_last;
+  state_e                                    state_before;
+  logic        [                  CELLS-1:0] running_last;
+  int unsigned                               since_reset;
 
   assign mse_stage = {square_held, reciprocal_held, exponent_held, level_zero_held};
 

@@ -42,7 +42,7 @@ The specification of the ports, registers, formats and latency is
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the continuous-integration checks: `lint`, `elab`, `gen-check`, `formal`, `test` and `coverage`, ending with `N passed, N failed` |
+| `make ci` | the continuous-integration checks: `lint`, `elab`, `gen-check`, `formal`, `test`, `coverage` and `mutants`, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `lint/verilator.vlt` |
 | `make elab` | structural lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make gen-check` | regenerates the cable responses, the MMSE bounds and the presets and compares them with the committed files |
@@ -51,7 +51,7 @@ The specification of the ports, registers, formats and latency is
 | `make pnr` | synthesis and layout of every unit at the ASAP7 slow and fast corners, equivalence of each routed netlist with its RTL, and the whole-design netlist in the simulator (not in `make ci`) |
 | `make coverage` | line and branch coverage of the RTL over every suite in Verilator, with the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the sequencer, FFE, timing recovery and tone cell |
-| `make mutants` | the planted-fault table of `dv/mutants/`, each fault on a copy of the RTL (not in `make ci` yet) |
+| `make mutants` | the planted-fault table of `dv/mutants/`, each fault on a copy of the RTL against its test, and the equivalence check of each equivalent row |
 
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
@@ -102,7 +102,7 @@ are those of the customer's requirements.
 | Layout at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +822.0 ps (WC) and worst hold slack +12.7 ps (BC) per unit and +3,289.1 ps and +13.8 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.3 % of lines, 96.5 % of branches, 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
-| Planted faults | 26 of 30 killed, M04 proved equivalent, M12 and M33 survive and M25 has no passing test (see the known issues) | `make mutants` |
+| 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
 ## Physical design
@@ -180,6 +180,5 @@ not fail `make ci`, and below.
 | Update rate counted by cycle | The FFE, DFE and level writes of a strobe land in one cycle. The slow BLW write still lands two cycles earlier, and the fast BLW gear runs during reported runs in TRACK, so the cycles with any coefficient enable come to 0.113 to 0.119 per cycle on 10 m. |
 | `top/tone_near_dc` | A 0.7 MHz tone with the 200 kHz transformer corner reaches 26.8 dB at 40,000 symbols but only 20.9 dB across a 1,024-symbol run. Until the tone is cancelled it keeps the long-run flag raised, so pull-ins wait with a zero weight and time out, and the baseline-wander loop absorbs part of the tone. No cell locks where no tone is. |
 | `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for up to 8,192 symbols (`RFI_FREEZE`), and 69 decisions are wrong. |
-| `make mutants` | 26 of the 30 planted faults are killed and M04 is proved equivalent. M12 (AGC window start) and M33 (tone estimate lower bound) survive every test tried, and the test of M25 (prune step comparators), `top/power_burst_check`, fails without the fault. The target fails, so it is not part of `make ci` yet. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
