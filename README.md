@@ -56,6 +56,8 @@ The specification of the ports, registers, formats and latency is
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
+With `JOBS=3`, `make ci` took 16 minutes 49 seconds on 8 cores shared with
+other jobs, of which `make mutants` took about 2 minutes.
 
 ## Features
 
@@ -101,7 +103,7 @@ are those of the customer's requirements.
 | 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
 | Layout at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +822.0 ps (WC) and worst hold slack +12.7 ps (BC) per unit and +3,289.1 ps and +13.8 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | 98.3 % of lines, 96.5 % of branches, 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
+| 90 % line and branch coverage | 98.5 % of lines, 96.9 % of branches, 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
