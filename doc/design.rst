@@ -113,8 +113,10 @@ Offset and baseline wander
     the low-pass state, and both loops stay far below the lowest tone that a
     cell takes, so a tone near 0.7 MHz is left to the cells. The prediction
     starts in TRAIN, because in BLIND the decisions are often wrong and a
-    prediction from them would push the slicer further the same way. The
-    low-pass is a filter state that moves on every symbol, while the gain and
+    prediction from them would push the slicer further the same way. For the
+    same reason a decision with a large error enters the low-pass as zero, so
+    the wrong decisions under an uncancelled tone leave no line near DC for
+    acquisition to take. The low-pass is a filter state that moves on every symbol, while the gain and
     trim registers share one enable, ``blw_update``, which in the slow gear is
     high in the same cycle as the FFE engine's write of the same strobe. The
     fast gear runs in BLIND and TRAIN only, and in TRACK the gain and trim

@@ -412,7 +412,11 @@ Filter state
 
     where A and B are ``BLW_CORNER.SHIFT_A`` and ``BLW_CORNER.SHIFT_B`` and a
     field of 0 drops its term. Erased and guarded symbols are included, because
-    the line carried them all. The pole 1 - 2^-A - 2^-B sits at
+    the line carried them all. A decision whose error has 4 · \|e\| at least
+    the level A of the broadcast enters as a(n) = 0, because it is likely
+    wrong. An uncancelled tone makes many decisions wrong, and their low-pass
+    would otherwise leave a line near DC in the error, which acquisition would
+    take for a tone in bin 1 and which would pull a cell toward DC. The pole 1 - 2^-A - 2^-B sits at
     fc = -ln(1 - 2^-A - 2^-B) · 125 MHz / 2π. The reset fields 8 and 10 give
     97 kHz, the nearest to the nominal 100 kHz, and 7 and 9 give 195 kHz for
     the 200 kHz corner. s is a filter state, not a coefficient. It moves on

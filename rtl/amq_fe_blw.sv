@@ -55,6 +55,15 @@ module amq_fe_blw
   localparam sample_t TERM_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam sample_t TERM_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
+  // Flag a likely wrong decision. Such a decision enters the low-pass as 0,
+  // because the wrong decisions under an uncancelled tone would otherwise leave
+  // a line near DC in the error, which acquisition takes for a tone in bin 1.
+  logic [EQ_W-1:0] error_magnitude;
+  logic error_large;
+
+  assign error_magnitude = error[EQ_W-1] ? EQ_W'(-error) : EQ_W'(error);
+  assign error_large = ({2'b00, error_magnitude} << 2) >= (EQ_W + 2)'(level);
+
   // Low-pass the decisions at the corner
   logic signed [BLW_STATE_W-1:0] lowpass;
   logic signed [BLW_STATE_W:0] lowpass_target;
@@ -67,7 +76,7 @@ module amq_fe_blw
   logic lowpass_move;
 
   assign lowpass_move = symbol_valid && blw_run;
-  assign lowpass_target = (BLW_STATE_W + 1)'(symbol) <<< BLW_STATE_FRAC;
+  assign lowpass_target = error_large ? '0 : (BLW_STATE_W + 1)'(symbol) <<< BLW_STATE_FRAC;
   assign lowpass_gap = lowpass_target - (BLW_STATE_W + 1)'(lowpass);
   assign lowpass_shifted_a = lowpass_gap >>> corner_a;
   assign lowpass_shifted_b = lowpass_gap >>> corner_b;
@@ -96,14 +105,6 @@ module amq_fe_blw
   assign fast = blw_run && acquisition;
   assign take = symbol_valid && symbol_adapt_ok && blw_run && (fast || strobe);
   assign gain_shift = fast ? mu_gain_fast : mu_gain_slow;
-
-  // Leave the gain alone on a large error, because its decision is likely
-  // wrong, and the low-pass of wrong decisions correlates with their errors.
-  logic [EQ_W-1:0] error_magnitude;
-  logic error_large;
-
-  assign error_magnitude = error[EQ_W-1] ? EQ_W'(-error) : EQ_W'(error);
-  assign error_large = ({2'b00, error_magnitude} << 2) >= (EQ_W + 2)'(level);
 
   // Stage 1: capture the error, the gain shift and the sign of the state
   logic take_q;
