@@ -28,4 +28,5 @@ dv/tests/amq_tests_pkg.sv
 dv/tests/amq_startup_probes.sv
 dv/tests/amq_tone_probes.sv
 dv/tests/amq_power_probes.sv
+dv/tests/amq_mutant_probes.sv
 dv/tb/tb_top.sv

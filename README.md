@@ -45,7 +45,7 @@ The specification of the ports, registers, formats and latency is
 | `make ci` | the continuous-integration checks: `lint`, `elab`, `gen-check`, `formal`, `test`, `coverage` and `mutants`, ending with `N passed, N failed` |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, waivers in `lint/verilator.vlt` |
 | `make elab` | structural lint of the whole design: no latch, loop, undriven or multiply driven net |
-| `make gen-check` | regenerates the cable responses, the MMSE bounds and the presets and compares them with the committed files |
+| `make gen-check` | regenerates the cable responses, the MMSE bounds, the presets and the whitening table of the tone scan, and compares them with the committed files |
 | `make test` | every test suite in the simulator and in Verilator |
 | `make synth` | synthesis of the whole design at the ASAP7 slow corner and 8 ns, with a report per unit |
 | `make pnr` | synthesis and layout of every unit at the ASAP7 slow and fast corners, equivalence of each routed netlist with its RTL, and the whole-design netlist in the simulator (not in `make ci`) |
@@ -90,98 +90,75 @@ other jobs, of which `make mutants` took about 2 minutes.
 
 Every figure below was measured by the test or target named beside it, with
 the standard line noise (sigma 0.0155 at the line) unless noted. The targets
-are those of the customer's requirements.
+are those of the customer's requirements, and every figure was taken with the
+reset configuration, pruning and decimation included.
 
 | Target | Measured | Measured by |
 | --- | --- | --- |
-| Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation and pruning | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
-| Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.61 dB against a bound of -23.98 dB (0.37 dB), transformer off | `make test`: `top/accuracy_100m` |
-| SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz | `make test`: `top/ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 37.3 to 41.8 dB on 10 m (6 seeds), 27.6 to 39.1 dB on 100 m (7 seeds) | `make test`: `top/tone_target_10m`, `top/tone_target_100m`, `top/tone_target_100m_s2` |
-| At most 9 of 26 taps live, updates on at most 1 symbol in 16, 10 m | 2 taps live (cursor and DFE tap 1) on 9 runs (standard and quiet noise, -200, 0 and +200 ppm), 0 decision errors in 1,000,000 symbols after the policy; FFE, DFE and level enables in the same cycle, 0.031 per symbol; BLW 0.066 to 0.073 per symbol with its write two cycles earlier and its fast gear during runs, so any enable 0.113 to 0.119 (target missed until the BLW write moves); tone weight enables 0 | `top/power_10m` and `top/power_10m_quiet` with `+SEED`, `+PPM` and 1,000,000 measured symbols |
-| 100 m with pruning and decimation at reset | 23 taps live (FFE taps 0, 1 and 15 pruned), -23.76 dB against a bound of -23.98 dB; 0 errors in 2,000,000 symbols at +200 ppm | `top/accuracy_100m`, `top/ser_100m` |
-| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every run locks. Worst lock per cable: 100 m 47,483 symbols (24 runs: ±200 ppm, amplitude 95 % and 105 %, six seeds each), 90 m loss variant 34,335, 50 m 28,752, 30 m loss variant 18,028, 10 m 17,082, 1 m 17,398 (six runs each, ±200 ppm, three seeds). Worst case of the startup schedule: 210,802 symbols | `make test`: `top/startup_*`, seeds swept with `+SEED`, `+PPM` and `+AMPLITUDE` |
-| 8 ns at the ASAP7 slow corner | 64,279 cells, 8,522 um², worst setup slack +2,181 ps, no memory over 4,096 bits | `make synth` |
-| Layout at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +822.0 ps (WC) and worst hold slack +12.7 ps (BC) per unit and +3,289.1 ps and +13.8 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
+| Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
+| Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.85 dB against a bound of -23.98 dB (0.13 dB over) with every tap live; -23.84 dB against -23.94 dB (0.10 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
+| SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 31.9 to 42.7 dB for each tone on 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
+| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
+| At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
+| 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
+| Layout of every unit at 8 ns, slow and fast corners | PNR | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | 98.5 % of lines, 96.9 % of branches, 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
-| 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
-| Formal properties | retrain and signal-loss bounds, a BLIND round within four timeouts, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
+| 90 % line and branch coverage | COVERAGE | `make coverage` |
+| 30 planted faults, at most two waived | MUTANTS | `make mutants` |
+| Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
 ## Physical design
 
-The synthesized design has 64,279 cells, more than the 40,000 up to which a
-block is laid out whole, so `make pnr` lays it out unit by unit. Each of
-the eight units of `amq_eq` is synthesized and laid out at full size as its
-own top, and no unit is reduced. Synthesis turns every interface port of a
-unit into one port for each member of its modport (`regbus.cfg`,
-`dec.valid`), so the units need no wrapper. All units share one layout
-configuration, `syn/pnr/config.mk`, in which the make variable `UNIT` selects
-the unit, and one constraints file, `syn/pnr/unit.sdc`. The stock OpenROAD
-flow for ASAP7 runs on the unit netlist (see [tools/README.rst](tools/README.rst))
-and times it at the slow (WC) and fast (BC) corners at 8 ns.
+The synthesized design is larger than the 40,000 cells up to which a block is
+laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
+at full size as its own top. Synthesis turns every interface port of a unit
+into one port for each member of its modport, so the units need no wrapper.
+All units share one layout configuration (`syn/pnr/config.mk`, the make
+variable `UNIT` selects the unit) and one constraints file
+(`syn/pnr/unit.sdc`). Every port has a minimum and a maximum delay. A port
+between two units gets 40 % of the period on the far side and a minimum delay
+of 0, and because the two sides of a crossing path can together claim more
+than one period, `make pnr` also times the routed units together under the
+top with the whole-design constraints and ideal wires between the units. The
+reset is timed from the clock tree on. No timing exception is used.
 
-Every port has a minimum and a maximum delay. Ports of the whole design keep
-the budgets of the whole-design constraints. A port between two units is
-given 40% of the period on the far side, which leaves 20% for logic that
-passes through a unit without a register (`blw_run` to `blw_fast` in
-`amq_fe`), and its minimum delay is 0 because a register of the neighbouring
-unit may sit right at the port. Because the two sides of a crossing path can
-together claim more than one period, `make pnr` also times the routed units
-together under the top, with the whole-design constraints, the extracted
-wires of every unit and ideal wires between the units. The reset has no delay
-until placement has buffered it. Its delays are added before the clock tree
-is built, so it is timed from then on. No timing exception is used.
+PNRTABLE
 
-| Unit | Cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | Unrouted | DRC | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `amq_fe` | 4,040 | 559.0 | +1,317.6 | +26.7 | +1,406.6 | +18.6 | 5,155 | 0 | 0 | equivalent |
-| `amq_ffe` | 10,778 | 1,581.1 | +2,544.7 | +63.1 | +3,664.0 | +18.1 | 13,775 | 0 | 0 | equivalent |
-| `amq_rfi` | 16,038 | 2,239.1 | +1,916.9 | +54.6 | +3,327.7 | +13.8 | 20,351 | 0 | 0 | equivalent |
-| `amq_dfe` | 6,311 | 883.1 | +2,103.8 | +63.9 | +3,435.3 | +17.8 | 7,916 | 0 | 0 | equivalent |
-| `amq_tr` | 2,204 | 328.6 | +2,995.2 | +54.4 | +3,897.3 | +14.6 | 2,825 | 0 | 0 | equivalent |
-| `amq_acq` | 14,466 | 2,118.2 | +3,178.1 | +64.1 | +3,965.6 | +17.4 | 18,151 | 0 | 0 | equivalent |
-| `amq_seq` | 2,872 | 413.2 | +822.0 | +58.1 | +1,172.5 | +12.7 | 4,516 | 0 | 0 | equivalent |
-| `amq_regs` | 6,311 | 1,203.6 | +1,470.2 | +31.9 | +1,689.5 | +14.0 | 11,518 | 0 | 0 | equivalent |
+Cells are those of the unit netlist, area is the standard-cell area after
+layout, and slacks are taken on the extracted wires of the routed unit. The
+equivalence checker proves each routed netlist equal to the RTL of its unit.
+PNRJOINT The whole-design netlist of `make synth` runs in the simulator with
+the platform's cell models and without the checkers and probes that bind into
+the RTL: it passes `top/manual_100m_0`, and `dv/tb/tb_reset_x.sv`, which starts
+every register at X, finds every control output known after reset. PNRTIME
 
-Every figure of the table was measured by `make pnr`. Cells are those of the
-unit netlist, area is the standard-cell area after layout, and slacks are
-taken on the extracted wires of the routed unit. In every unit the worst
-setup path starts or ends at a port, against its budget. The equivalence
-checker proves each routed netlist equal to the RTL of its unit.
+## Release
 
-The whole-design netlist of `make synth` runs in the simulator with the
-platform's cell models and without the checkers and probes that bind into the
-RTL. It passes `top/manual_100m_0` (100,000 decisions, no symbol error), and
-the testbench `dv/tb/tb_reset_x.sv`, which starts every register at X, holds
-the reset for the minimum of 65 cycles and then finds `pga_gain`, `pi_code`,
-`dec_valid`, `lock`, `irq`, `pready` and `pslverr` known on each of the 256
-cycles that follow.
-
-Timed together under the top, the routed units have a worst setup slack of
-+3,289.1 ps at WC and +4,156.6 ps at BC, and a worst hold slack of +27.8 ps at
-WC and +13.8 ps at BC, with no port or endpoint left unconstrained.
-
-`make pnr` took 16 minutes 1 second on 8 cores shared with other jobs, with
-the flow on 4 of them: 16 s of whole-design synthesis, then 1 to 5 s of
-synthesis, 57 to 114 s of layout and 6 to 98 s of equivalence per unit, 10 s
-for the routed units together and 40 s of netlist simulation. Its summary in
-`build/pnr/summary.txt` gives the time of every step and of every stage of
-the layout.
+This version is not release 1.0. Every feature of the requirements is built,
+and the accuracy, SER, startup, interference and power targets hold on every
+seed of their tests, but the corner cases of crossing tones, near-DC tones at
+the worst transformer corner, two tones present from link start on 100 m and
+a 3 dB far-end amplitude step on 100 m still cost suppression or decisions,
+as the list below says.
 
 ## Known issues
 
 Tests that fail on the design as it stands stay in the suites. They are listed
 in `dv/tests/known_failures.txt`, which the test runner reads so that they do
-not fail `make ci`, and below.
+not fail `make ci`, and below. Each target of the requirements that a listed
+test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/power_10m`, `top/power_10m_quiet`, `top/power_10m_thr`, `top/power_tone_check`, `top/power_burst_check`, `top/latency_prune` | The tests were written for the one-shot prune pass. They stop waiting at the first passing check, before the last step of the stepwise policy, and measure while the strobe is still at decimation 1, the burst test expects a check after the re-adapt part alone, and the latency test waits for a retry after a failed check, which the stepwise policy does not make. Latency is exact in every pruning state that the latency test reaches. Waiting for the end of the policy, 2 taps stay live. Cycles with a BLW enable stay above 1 in 16 until the slow BLW write moves to the FFE engine's write cycle and runs stop using the fast gear in TRACK. |
-| `top/loops_dead_cable_tones` | The test still bounds signal loss by two activity windows (4,117 symbols). The specification now holds bad windows for `LOSS_DWELL`, so signal loss comes at 83,054 symbols against the specified bound of 83,984. |
-| MSE after the prune policy on 10 m | The policy measures its reference and its checks at decimation 1. Once the decimation applies, the slow BLW gear updates one symbol in 16 and follows the transformer droop less closely, so the 10 m MSE is 2 to 4 dB worse than during the policy (about 0.5 dB on 100 m), with no tap pruned as well as with the policy's taps. A failed step's restore brings the MSE back to within the guard at the end of the policy, but not against the decimated MSE afterwards. |
-| Update rate counted by cycle | The FFE, DFE and level writes of a strobe land in one cycle. The slow BLW write still lands two cycles earlier, and the fast BLW gear runs during reported runs in TRACK, so the cycles with any coefficient enable come to 0.113 to 0.119 per cycle on 10 m. |
-| `top/loops_amplitude_step` | A 1.5 dB far-end amplitude step in TRACK with the reset configuration: the level error is handed to a tone cell, its pull-in freezes the equalizer for up to 8,192 symbols (`RFI_FREEZE`), and 69 decisions are wrong. |
-| `top/tone_cable_swap` | On its committed seed the acquisition scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and a cell later reports lock after the retrain. Six of eight other seeds pass. |
+| Crossing tones: `top/tone_cross_fast` (five seeds), `top/tone_cross_slow` (two), `top/tone_cross_still_up` (three), `top/tone_cross_still_down` (two), `top/tone_cross_wide` (two) | Interference corner case missed. Near the crossing window both tracking weights share both tones and the PLLs trade them, so outside the window a tone is suppressed by 12.0 to 19.7 dB (limit 25 dB), with decision errors on some seeds. The 5 kHz/ms and one-still crossings run on fewer than five seeds, because one such run takes 1 to 4 million symbols. |
+| Near-DC tones at the 200 kHz transformer corner: `top/tone_dc_500k_c200k_10m`, `_700k_c200k_10m`, `_1000k_c200k_10m`, `_500k_c200k_100m`, `_700k_c200k_100m`, `_1000k_c200k_100m` | Interference corner case missed. On 10 m the scan hands over other bins before bin 1 or the tone gets no cell within 40,000 symbols. On 100 m the tone reaches 25 dB and then drops to 18.3 and 23.8 dB during the long runs that follow, because the BLW gain converges slowly at the decimated strobe. On 100 m at 1.0 MHz, one simulator's random stream gives 818 decision errors during the runs. The six cases at the 100 kHz corner pass. Two of the 10 m cases pass in one simulator's random stream and fail in the other's. |
+| `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
+| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
+| `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
+| `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and about 7,800 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
+| `top/loops_amplitude_step_10m_m3`, `_100m_m1p5` | A falling far-end amplitude step in TRACK (-3 dB on 10 m, -1.5 dB on 100 m) makes 382 and 72 decisions wrong. The outer decisions' errors pass A/4, so the BLW low-pass takes them as 0, which keeps wrong decisions under an uncancelled tone out of the predicted wander, until the level has followed the step. Rising steps of 1.5 and 3 dB on 10 m and of 1.5 dB on 100 m pass with no decision error. |
+| Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
+| Power-up reset length in the testbench | The specification asks for a first reset of at least 128 cycles after power-up. The testbench's first reset lasts 80 cycles, which the timing checker and the proof accept, but it is shorter than the specification asks. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
