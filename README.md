@@ -56,8 +56,7 @@ The specification of the ports, registers, formats and latency is
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-With `JOBS=3`, `make ci` took 16 minutes 49 seconds on 8 cores shared with
-other jobs, of which `make mutants` took about 2 minutes.
+`make ci` took 34 minutes on 8 cores while a `make pnr` run shared them.
 
 ## Features
 
@@ -102,10 +101,10 @@ reset configuration, pruning and decimation included.
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
 | 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
-| Layout of every unit at 8 ns, slow and fast corners | PNR | `make pnr` |
+| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +550.8 ps (WC) and worst hold slack +12.7 ps (BC) per unit, +2,437.2 ps and +12.7 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | COVERAGE | `make coverage` |
-| 30 planted faults, at most two waived | MUTANTS | `make mutants` |
+| 90 % line and branch coverage | 98.5 % of lines (2,012 of 2,043), 96.7 % of branches (1,049 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
+| 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
 ## Physical design
@@ -123,15 +122,24 @@ than one period, `make pnr` also times the routed units together under the
 top with the whole-design constraints and ideal wires between the units. The
 reset is timed from the clock tree on. No timing exception is used.
 
-PNRTABLE
+| Unit | Cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `amq_fe` | 5,706 | 726.0 | +1,327.0 | +20.4 | +1,409.7 | +18.0 | 7,324 | 0 | equivalent |
+| `amq_ffe` | 10,719 | 1,445.1 | +2,628.1 | +49.6 | +3,704.7 | +12.7 | 13,754 | 0 | equivalent |
+| `amq_rfi` | 16,965 | 2,222.0 | +889.2 | +56.8 | +1,190.9 | +15.2 | 21,425 | 0 | equivalent |
+| `amq_dfe` | 6,648 | 859.9 | +2,318.0 | +68.1 | +3,533.0 | +19.8 | 8,456 | 0 | equivalent |
+| `amq_tr` | 2,283 | 304.1 | +2,674.4 | +56.3 | +3,733.5 | +14.7 | 2,919 | 0 | equivalent |
+| `amq_acq` | 17,113 | 2,383.5 | +2,963.1 | +59.2 | +3,882.8 | +14.9 | 21,448 | 0 | equivalent |
+| `amq_seq` | 4,175 | 493.0 | +550.8 | +62.0 | +1,027.7 | +19.1 | 6,116 | 0 | equivalent |
+| `amq_regs` | 7,063 | 914.6 | +1,464.2 | +31.7 | +1,684.4 | +16.1 | 12,752 | 0 | equivalent |
 
 Cells are those of the unit netlist, area is the standard-cell area after
 layout, and slacks are taken on the extracted wires of the routed unit. The
 equivalence checker proves each routed netlist equal to the RTL of its unit.
-PNRJOINT The whole-design netlist of `make synth` runs in the simulator with
+Timed together, the routed units have a worst setup slack of +2,437.2 ps at WC and +3,801.5 ps at BC, and a worst hold slack of +21.9 ps at WC and +12.7 ps at BC. The whole-design netlist of `make synth` runs in the simulator with
 the platform's cell models and without the checkers and probes that bind into
 the RTL: it passes `top/manual_100m_0`, and `dv/tb/tb_reset_x.sv`, which starts
-every register at X, finds every control output known after reset. PNRTIME
+every register at X, finds every control output known after reset. `make pnr` took 25 minutes on 8 cores shared with a `make ci` run, with the flow on 4 of them, and `build/pnr/summary.txt` gives the time of every step.
 
 ## Release
 
