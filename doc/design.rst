@@ -116,12 +116,17 @@ Offset and baseline wander
     prediction from them would push the slicer further the same way. For the
     same reason a decision with a large error enters the low-pass as zero, so
     the wrong decisions under an uncancelled tone leave no line near DC for
-    acquisition to take. The low-pass is a filter state that moves on every symbol, while the gain and
+    acquisition to take. The error is judged after a short mean of the outer
+    decisions' level error has been taken out. A far-end amplitude step moves
+    every outer error the same way and the mean absorbs it, while a tone
+    splits the signs and leaves the mean near zero. The low-pass is a filter state that moves on every symbol, while the gain and
     trim registers share one enable, ``blw_update``, which in the slow gear is
     high in the same cycle as the FFE engine's write of the same strobe. The
     fast gear runs in BLIND and TRAIN only, and in TRACK the gain and trim
     update on the strobe alone, runs included, because the prediction follows
-    a run by itself. A long run of one level freezes the other equalizer
+    a run by itself. The slow gain step grows with the strobe spacing in
+    powers of two, so the gain keeps converging in TRACK at the rate it had
+    in TRAIN, and a tone near DC meets long runs with a settled gain. A long run of one level freezes the other equalizer
     loops. The corner register must match the transformer. At a
     corner twice the programmed one the prediction misses part of a long
     run's wander, and the tone cells lose 10 dB or more of their suppression

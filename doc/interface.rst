@@ -416,11 +416,27 @@ Filter state
 
     where A and B are ``BLW_CORNER.SHIFT_A`` and ``BLW_CORNER.SHIFT_B`` and a
     field of 0 drops its term. Erased and guarded symbols are included, because
-    the line carried them all. A decision whose error has 4 · \|e\| at least
-    the level A of the broadcast enters as a(n) = 0, because it is likely
-    wrong. An uncancelled tone makes many decisions wrong, and their low-pass
-    would otherwise leave a line near DC in the error, which acquisition would
-    take for a tone in bin 1 and which would pull a cell toward DC. The pole 1 - 2^-A - 2^-B sits at
+    the line carried them all. A decision that is likely wrong enters as
+    a(n) = 0. An uncancelled tone makes many decisions wrong, and their
+    low-pass would otherwise leave a line near DC in the error, which
+    acquisition would take for a tone in bin 1 and which would pull a cell
+    toward DC. A decision counts as likely wrong when
+
+        4 · \|e - a(n) · m\| >= A
+
+    where A is the level of the broadcast and m is the mean level error of
+    the outer decisions, as held in the cycle of the broadcast. The
+    estimator keeps M = 2^6 · m in units of 2^-10, 0 after reset and
+    re-initialization. For every symbol with a(n) = ±1 that it uses (see
+    Gain and trim), M = M + a(n) · e - floor(M · 2^-6), and
+    m = floor(M · 2^-6). A far-end amplitude step shifts the error of every
+    outer decision by the same amount against its sign, and m takes up a
+    -3 dB step (0.29 A) within about 10 outer decisions, so the right
+    decisions of a link whose level still lags stay in the prediction. The
+    errors of the decisions that a tone makes wrong take both signs at each
+    level, and a tone that the data does not follow moves m by about
+    2^-3.5 (0.09) of its amplitude, so those decisions are still left out.
+    The pole 1 - 2^-A - 2^-B sits at
     fc = -ln(1 - 2^-A - 2^-B) · 125 MHz / 2π. The reset fields 8 and 10 give
     97 kHz, the nearest to the nominal 100 kHz, and 7 and 9 give 195 kHz for
     the 200 kHz corner. s is a filter state, not a coefficient. It moves on
@@ -441,8 +457,14 @@ Gain and trim
 
         t = sat(t + round(e · 2^(18 - ``MU_BLW.TRIM``)))    in units of 2^-28
 
-    where MU_G is ``MU_BLW.GAIN_FAST`` or ``MU_BLW.GAIN_SLOW`` for the gear in
-    T and sgn(0) = 0. The gain step is 0 in BLIND and when 4 · \|e\| is at
+    where MU_G is ``MU_BLW.GAIN_FAST`` in the fast gear and
+    max(``MU_BLW.GAIN_SLOW`` - L, 0) in the slow gear, for the gear in T,
+    and sgn(0) = 0. L = floor(log2(N)), where N counts the valid symbols
+    from the previous strobe symbol to the symbol of T, that one included,
+    and saturates at 255 (N = 1 after reset and re-initialization). In TRACK
+    after the prune policy N equals ``DECIM.DECIM``, so the gain loop keeps
+    its bandwidth in symbols within a factor of 2 while it updates once per
+    strobe. The gain step is 0 in BLIND and when 4 · \|e\| is at
     least the level A of the broadcast, because such a decision is likely
     wrong and the low-pass of wrong decisions correlates with their errors. t
     takes every used symbol.
@@ -474,11 +496,19 @@ is (2^-MU_G · \|s\| + 2^-``MU_BLW.TRIM``) · G_FFE, where G_FFE is the FFE's DC
 gain, the sum of its coefficients. The presets have G_FFE between 1.29 (100 m)
 and 1.72 (10 m). From an update to the first error that it changes takes
 about 17 cycles, so the loops are stable while that loop gain stays below
-0.07. With the reset steps that holds for G_FFE up to 14. In the fast gear the bandwidth of the
+0.07. With the reset steps that holds for G_FFE up to 14. With updates N
+symbols apart, the updates between one update and the first error that it
+changes fall to D = ceil(17 / N) - 1, and the bound rises to
+2 · sin(π / (4 · D + 2)). At ``DECIM.DECIM`` = 16 that is 1, against a gain
+loop gain of at most 2^-4 · G_FFE (0.11 at 10 m) with the reset steps. The
+bound is tightest for N of 128 or more (D = 0, L = 7), so the gain loop is
+stable at every ``DECIM.DECIM`` while ``MU_BLW.GAIN_SLOW`` exceeds
+6 + log2(G_FFE), which the reset value 8 meets for every preset. In the fast gear the bandwidth of the
 gain loop during a long run, where \|s\| is close to 1, is
 2^-MU_G · G_FFE · 125 MHz / 2π (134 kHz at 10 m with the reset steps), and the
 trim loop's is 2^-``MU_BLW.TRIM`` · G_FFE · 125 MHz / 2π (33 kHz). In the slow
-gear both are smaller by ``DECIM.DECIM``. Both stay well below the lowest tone
+gear the gain loop's is 2^L / N times the fast gear's with equal shifts (the
+same at ``DECIM.DECIM`` = 16), and the trim loop's is smaller by N. Both stay well below the lowest tone
 that a cell takes (0.5 MHz). The gain g settles at the DC gain
 from the line to the sample, about the PGA gain in linear units on the
 testbench's cable models.

@@ -55,12 +55,46 @@ module amq_fe_blw
   localparam sample_t TERM_MAX = {1'b0, {(SAMPLE_W - 1) {1'b1}}};
   localparam sample_t TERM_MIN = {1'b1, {(SAMPLE_W - 1) {1'b0}}};
 
+  // Follow the level error of the outer decisions
+  localparam int BIAS_W = EQ_W + BLW_BIAS_SHIFT + 1;
+
+  logic signed [BIAS_W-1:0] bias;
+  logic signed [BIAS_W-1:0] bias_input;
+  logic signed [BIAS_W-1:0] bias_next;
+  logic signed [EQ_W:0] bias_mean;
+  logic bias_move;
+
+  assign bias_move = symbol_valid && symbol_adapt_ok && blw_run && (symbol != SYM_ZERO);
+  assign bias_input = symbol[1] ? -BIAS_W'(error) : BIAS_W'(error);
+  assign bias_next = bias + bias_input - (bias >>> BLW_BIAS_SHIFT);
+  assign bias_mean = (EQ_W + 1)'(bias >>> BLW_BIAS_SHIFT);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) bias <= '0;
+    else if (bias_move) bias <= bias_next;
+  end
+
   // Flag a likely wrong decision. Such a decision enters the low-pass as 0,
   // because the wrong decisions under an uncancelled tone would otherwise leave
   // a line near DC in the error, which acquisition takes for a tone in bin 1.
+  // The outer decisions are judged after removing the level error, so that a
+  // far-end amplitude step keeps its right decisions in the prediction.
+  logic signed [EQ_W+1:0] error_centred;
+  logic [EQ_W+1:0] centred_magnitude;
   logic [EQ_W-1:0] error_magnitude;
   logic error_large;
+  logic decision_doubtful;
 
+  always_comb begin
+    case (symbol)
+      SYM_POS: error_centred = (EQ_W + 2)'(error) - (EQ_W + 2)'(bias_mean);
+      SYM_NEG: error_centred = (EQ_W + 2)'(error) + (EQ_W + 2)'(bias_mean);
+      default: error_centred = (EQ_W + 2)'(error);
+    endcase
+  end
+
+  assign centred_magnitude = error_centred[EQ_W+1] ? -error_centred : error_centred;
+  assign decision_doubtful = ({centred_magnitude, 2'b00}) >= (EQ_W + 4)'(level);
   assign error_magnitude = error[EQ_W-1] ? EQ_W'(-error) : EQ_W'(error);
   assign error_large = ({2'b00, error_magnitude} << 2) >= (EQ_W + 2)'(level);
 
@@ -76,7 +110,7 @@ module amq_fe_blw
   logic lowpass_move;
 
   assign lowpass_move = symbol_valid && blw_run;
-  assign lowpass_target = error_large ? '0 : (BLW_STATE_W + 1)'(symbol) <<< BLW_STATE_FRAC;
+  assign lowpass_target = decision_doubtful ? '0 : (BLW_STATE_W + 1)'(symbol) <<< BLW_STATE_FRAC;
   assign lowpass_gap = lowpass_target - (BLW_STATE_W + 1)'(lowpass);
   assign lowpass_shifted_a = lowpass_gap >>> corner_a;
   assign lowpass_shifted_b = lowpass_gap >>> corner_b;
@@ -104,7 +138,38 @@ module amq_fe_blw
   assign predict = (state == ST_TRAIN) || (state == ST_TRACK);
   assign fast = blw_run && acquisition;
   assign take = symbol_valid && symbol_adapt_ok && blw_run && (fast || strobe);
-  assign gain_shift = fast ? mu_gain_fast : mu_gain_slow;
+
+  // Count the symbols from one strobe to the next
+  logic [BLW_GAP_W-1:0] gap;
+  logic [BLW_GAP_W-1:0] gap_next;
+  logic [SHIFT_W-1:0] gap_log;
+  logic [SHIFT_W-1:0] gap_log_next;
+
+  assign gap_next = strobe ? BLW_GAP_W'(1) : ((gap == '1) ? gap : gap + 1'b1);
+
+  always_comb begin
+    gap_log_next = '0;
+    for (int i = 1; i < BLW_GAP_W; i++) begin
+      if (gap_next[i]) gap_log_next = SHIFT_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      gap <= BLW_GAP_W'(1);
+      gap_log <= '0;
+    end else if (symbol_valid) begin
+      gap <= gap_next;
+      gap_log <= gap_log_next;
+    end
+  end
+
+  // Scale the slow gain step by the strobe spacing, rounded down to a power
+  // of two, so that the gain loop keeps its bandwidth in symbols.
+  logic [SHIFT_W-1:0] slow_shift;
+
+  assign slow_shift = (mu_gain_slow > gap_log) ? mu_gain_slow - gap_log : '0;
+  assign gain_shift = fast ? mu_gain_fast : slow_shift;
 
   // Stage 1: capture the error, the gain shift and the sign of the state
   logic take_q;

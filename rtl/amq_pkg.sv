@@ -67,6 +67,8 @@ package amq_pkg;
   localparam int BLW_TRIM_FRAC = 28;
   localparam int BLW_READ_W = 16;  // readback, top bits
   localparam logic signed [BLW_GAIN_W-1:0] BLW_GAIN_INIT = BLW_GAIN_W'(1 << (BLW_GAIN_FRAC - 1));
+  localparam int BLW_BIAS_SHIFT = 6;  // level error mean over 2^6 outer decisions
+  localparam int BLW_GAP_W = 8;  // symbols between strobes, saturating
 
   // Tone cells
   localparam int CELLS = 2;

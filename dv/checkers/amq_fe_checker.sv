@@ -20,6 +20,10 @@ module amq_fe_checker
     // decision broadcast
     input logic                  dec_valid,
     input logic                  dec_adapt_ok,
+    input symbol_t               dec_symbol,
+    input eq_t                   dec_error,
+    input level_t                dec_level,
+    input logic   [ SHIFT_W-1:0] mu_gain_slow,
     input logic   [ SHIFT_W-1:0] corner_a,
     input logic   [ SHIFT_W-1:0] corner_b,
     // front-end outputs
@@ -44,6 +48,7 @@ module amq_fe_checker
     input logic   [BLW_GAIN_W-1:0] blw_gain,
     input logic   [BLW_TRIM_W-1:0] blw_trim,
     input logic                  blw_update,
+    input logic   [ SHIFT_W-1:0] blw_gain_shift,
     input logic                  run_flag,
     input logic   [        15:0] holdoff_count
 );
@@ -192,6 +197,60 @@ module amq_fe_checker
       (corner_a != '0) && (corner_b != '0) |->
       ($signed(blw_lowpass) <= LOWPASS_ONE) && ($signed(blw_lowpass) >= -LOWPASS_ONE - 1));
 
+  // Reference low-pass step, with the level error of the outer decisions
+  // taken out before a decision is judged
+  int reference_bias;
+  int reference_mean;
+  int reference_centred;
+  longint reference_gap;
+  longint reference_step;
+  longint reference_next;
+  logic reference_doubtful;
+  logic [BLW_STATE_W-1:0] reference_lowpass;
+
+  assign reference_mean = reference_bias >>> BLW_BIAS_SHIFT;
+  assign reference_centred = int'(dec_error) - int'(dec_symbol) * reference_mean;
+  assign reference_doubtful = 4 * ((reference_centred < 0) ? -reference_centred : reference_centred) >=
+      int'(dec_level);
+  assign reference_gap = (reference_doubtful ? 64'sd0 : longint'(dec_symbol) <<< BLW_STATE_FRAC) -
+      longint'($signed(blw_lowpass));
+  assign reference_step = ((corner_a == '0) ? 64'sd0 : reference_gap >>> corner_a) +
+      ((corner_b == '0) ? 64'sd0 : reference_gap >>> corner_b);
+  assign reference_next = longint'($signed(blw_lowpass)) + reference_step;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) reference_bias <= 0;
+    else if (dec_valid && dec_adapt_ok && blw_run && (dec_symbol != SYM_ZERO))
+      reference_bias <= reference_bias + int'(dec_symbol) * int'(dec_error) -
+          (reference_bias >>> BLW_BIAS_SHIFT);
+    reference_lowpass <= BLW_STATE_W'(reference_next);
+  end
+
+  a_blw_lowpass_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !previous_init && previous_lowpass_move |-> (blw_lowpass == reference_lowpass));
+
+  // Slow gain step scaled by the strobe spacing in powers of two
+  int strobe_spacing;
+  int spacing_log;
+  int slow_shift;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) strobe_spacing <= 1;
+    else if (dec_valid) strobe_spacing <= strobe ? 1 : ((strobe_spacing >= 255) ? 255 : strobe_spacing + 1);
+  end
+
+  always_comb begin
+    spacing_log = 0;
+    for (int i = 1; i < 8; i++) if (strobe_spacing >= (1 << i)) spacing_log = i;
+  end
+
+  assign slow_shift = (int'(mu_gain_slow) > spacing_log) ? int'(mu_gain_slow) - spacing_log : 0;
+
+  a_blw_gain_shift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blw_take && !blw_fast |-> (int'(blw_gain_shift) == slow_shift));
+
   // Run activity is the flag or the hold-off, and the hold-off counts down by one
   a_run_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -232,6 +291,10 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .run_holdoff         (regbus.cfg.run_holdoff),
     .dec_valid           (dec.valid),
     .dec_adapt_ok        (dec.adapt_ok),
+    .dec_symbol          (dec.symbol),
+    .dec_error           (dec.error),
+    .dec_level           (dec.level),
+    .mu_gain_slow        (regbus.cfg.mu_blw_gain_slow),
     .corner_a            (regbus.cfg.blw_corner_a),
     .corner_b            (regbus.cfg.blw_corner_b),
     .pga_gain            (pga_gain),
@@ -254,6 +317,7 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .blw_gain            (u_blw.gain),
     .blw_trim            (u_blw.trim),
     .blw_update          (u_blw.blw_update),
+    .blw_gain_shift      (u_blw.gain_shift),
     .run_flag            (u_run.run_flag),
     .holdoff_count       (u_run.holdoff_count)
 );
