@@ -165,7 +165,6 @@ test misses is named in its row.
 | `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
 | `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and about 7,800 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
-| `top/loops_amplitude_step_10m_m3`, `_100m_m1p5` | A falling far-end amplitude step in TRACK (-3 dB on 10 m, -1.5 dB on 100 m) makes 382 and 72 decisions wrong. The outer decisions' errors pass A/4, so the BLW low-pass takes them as 0, which keeps wrong decisions under an uncancelled tone out of the predicted wander, until the level has followed the step. Rising steps of 1.5 and 3 dB on 10 m and of 1.5 dB on 100 m pass with no decision error. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
 | Power-up reset length in the testbench | The specification asks for a first reset of at least 128 cycles after power-up. The testbench's first reset lasts 80 cycles, which the timing checker and the proof accept, but it is shorter than the specification asks. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
