@@ -175,3 +175,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - At the 200 kHz transformer corner an error-driven BLW loop needs about 800 kHz of bandwidth to hold a long run's wander away from the slicer threshold, and at that bandwidth it takes in a tone near 0.7 MHz, so the cells lock near DC where no tone is.
      - The wander is predicted from the decisions through a first-order low-pass at the programmed corner, times an adaptive gain, plus an adaptive trim. Both adapt far below the tone band, the prediction starts in TRAIN, and in TRACK the gain and trim update on the strobe only, runs included.
      - ``top/tone_near_dc``, ``top/loops_long_run_10m``, ``top/loops_long_run_100m``, ``top/blw_bound``
+   * - R20
+     - high
+     - A decision whose error passes A/4 enters the BLW low-pass as 0. After a -3 dB far-end amplitude step in TRACK on 10 m the error of every outer decision passes A/4 until the level follows, the low-pass takes the right decisions as 0, the predicted wander collapses and 382 decisions are wrong (72 after a -1.5 dB step on 100 m).
+     - Each outer decision is judged after a mean of the level error over 2^6 outer decisions has been taken out. An amplitude step moves every outer error the same way against its sign and the mean absorbs it within about 10 decisions, while the wrong decisions under a tone have errors of both signs and stay out.
+     - ``top/loops_amplitude_step_10m_m3``, ``top/loops_amplitude_step_100m_m1p5``, ``top/tone_removed``, ``top/tone_am_bursts``, ``top/tone_removed_tracking``

@@ -460,14 +460,17 @@ Gain and trim
     where MU_G is ``MU_BLW.GAIN_FAST`` in the fast gear and
     max(``MU_BLW.GAIN_SLOW`` - L, 0) in the slow gear, for the gear in T,
     and sgn(0) = 0. L = floor(log2(N)), where N counts the valid symbols
-    from the previous strobe symbol to the symbol of T, that one included,
-    and saturates at 255 (N = 1 after reset and re-initialization). In TRACK
+    after the previous valid strobe symbol up to and including the symbol of
+    T, and saturates at 255. Reset and re-initialization count as a strobe
+    symbol. In TRACK
     after the prune policy N equals ``DECIM.DECIM``, so the gain loop keeps
     its bandwidth in symbols within a factor of 2 while it updates once per
     strobe. The gain step is 0 in BLIND and when 4 · \|e\| is at
-    least the level A of the broadcast, because such a decision is likely
-    wrong and the low-pass of wrong decisions correlates with their errors. t
-    takes every used symbol.
+    least the level A of the broadcast. Such a decision is either wrong,
+    and the low-pass of wrong decisions correlates with their errors, or
+    its error comes from a level that has not yet followed the far end,
+    which also correlates with s. m is not taken out here. t takes every
+    used symbol.
     round() goes to the nearest integer, halves up, and sat() limits g to
     [-4, 4 - 2^-22] and t to [-1, 1 - 2^-28]. Both writes land at the end of
     cycle T + 2, the same cycle as the FFE engine's write of the same strobe,
