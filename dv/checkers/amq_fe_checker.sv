@@ -202,6 +202,7 @@ module amq_fe_checker
   int reference_bias;
   int reference_mean;
   int reference_centred;
+  int reference_magnitude;
   longint reference_gap;
   longint reference_step;
   longint reference_next;
@@ -210,8 +211,8 @@ module amq_fe_checker
 
   assign reference_mean = reference_bias >>> BLW_BIAS_SHIFT;
   assign reference_centred = int'(dec_error) - int'(dec_symbol) * reference_mean;
-  assign reference_doubtful = 4 * ((reference_centred < 0) ? -reference_centred : reference_centred) >=
-      int'(dec_level);
+  assign reference_magnitude = (reference_centred < 0) ? -reference_centred : reference_centred;
+  assign reference_doubtful = 4 * reference_magnitude >= int'(dec_level);
   assign reference_gap = (reference_doubtful ? 64'sd0 : longint'(dec_symbol) <<< BLW_STATE_FRAC) -
       longint'($signed(blw_lowpass));
   assign reference_step = ((corner_a == '0) ? 64'sd0 : reference_gap >>> corner_a) +
@@ -237,7 +238,8 @@ module amq_fe_checker
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) strobe_spacing <= 1;
-    else if (dec_valid) strobe_spacing <= strobe ? 1 : ((strobe_spacing >= 255) ? 255 : strobe_spacing + 1);
+    else if (dec_valid && strobe) strobe_spacing <= 1;
+    else if (dec_valid && (strobe_spacing < 255)) strobe_spacing <= strobe_spacing + 1;
   end
 
   always_comb begin
