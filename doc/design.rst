@@ -277,8 +277,9 @@ Tests                          Stimulus                                        P
 ``tone_noise_100m``            line noise alone on 100 m, 120,000 symbols      no lock
 ``tone_weak``                  tone at \|w\|² of 40 LSB at a bin centre        lock within 40,000 symbols
 ``tone_dc_<f>_c<fc>_<cable>``  -6 dB tone at 0.5, 0.7 or 1.0 MHz, 20 kHz/ms,   25 dB within 40,000 symbols, then no
-                               transformer corner 100 or 200 kHz, a            decision error over 8,192 symbols
-                               1,024-symbol run every 8,192 symbols
+                               transformer corner 100 or 200 kHz with          decision error over 8,192 symbols
+                               ``BLW_CORNER`` set to it, a 1,024-symbol run
+                               every 8,192 symbols
 ``tone_cross_*``               two -6 dB tones crossing at 20 kHz/ms each      25 dB for each tone at every
                                way, one still and the other at 20 kHz/ms,      1,000-symbol point outside the crossing
                                5 kHz/ms between them, or from 0.8 bin apart    window, no decision error

@@ -22,6 +22,17 @@ package amq_test_lib_pkg;
   localparam real TRANSFORMER_NOMINAL_HZ = 100.0e3;
   localparam real LEVEL_MANUAL = 0.5;
 
+  // BLW_CORNER settings of the nominal (97 kHz) and the worst (195 kHz) transformer corner
+  localparam logic [31:0] BLW_CORNER_NOMINAL = 32'h0000_0A08;
+  localparam logic [31:0] BLW_CORNER_WORST = 32'h0000_0907;
+
+  // Pick the BLW_CORNER setting nearest a transformer corner
+  function automatic logic [31:0] blw_corner_setting(real corner_hz);
+    logic [31:0] setting;
+    setting = (corner_hz > 150.0e3) ? BLW_CORNER_WORST : BLW_CORNER_NOMINAL;
+    return setting;
+  endfunction
+
   // Run lengths in symbols
   localparam int RESET_CYCLES = 80;
   localparam int STATE_POLL = 128;

@@ -287,7 +287,7 @@ package amq_tests_loops_pkg;
                ));
       link_up(env, watch, length, PPM, WORST_CORNER_HZ, locked);
       if (!locked) return;
-      write_ok(env, REG_BLW_CORNER, 32'h0000_0907);
+      write_ok(env, REG_BLW_CORNER, BLW_CORNER_WORST);
       read_ok(env, REG_SETTLE_DWELL, settle);
 
       // Run at +1 while every symbol carries an update. The timing loop's frequency register

@@ -240,6 +240,7 @@ package amq_tests_tone_corner_pkg;
       bit ready;
       start(cable_length, 0.0, ready, corner);
       if (!ready) return;
+      write_ok(env, REG_BLW_CORNER, blw_corner_setting(corner));
       void'(key(amplitude, hz, DRIFT_SPEC));
       fork
         inject_runs();

@@ -1227,7 +1227,7 @@ package amq_tests_tone_pkg;
       longint run_start;
       start("10m", 0.0, ready, 200.0e3);
       if (!ready) return;
-      write_ok(env, REG_BLW_CORNER, 32'h0000_0907);
+      write_ok(env, REG_BLW_CORNER, BLW_CORNER_WORST);
       void'(key(amplitude, 0.7e6, DRIFT_SPEC));
       measure_deadline();
       expect_link_held();

@@ -160,7 +160,6 @@ test misses is named in its row.
 | Item | Reason |
 | --- | --- |
 | Crossing tones: `top/tone_cross_fast` (five seeds), `top/tone_cross_slow` (two), `top/tone_cross_still_up` (three), `top/tone_cross_still_down` (two), `top/tone_cross_wide` (two) | Interference corner case missed. Near the crossing window both tracking weights share both tones and the PLLs trade them, so outside the window a tone is suppressed by 12.0 to 19.7 dB (limit 25 dB), with decision errors on some seeds. The 5 kHz/ms and one-still crossings run on fewer than five seeds, because one such run takes 1 to 4 million symbols. |
-| Near-DC tones at the 200 kHz transformer corner on 100 m: `top/tone_dc_500k_c200k_100m`, `_700k_c200k_100m` | Interference corner case missed. These tests leave `BLW_CORNER` at its reset value, the nominal 97 kHz corner, while the transformer's corner is 200 kHz. The predicted wander then has the wrong shape during a long run, each run pulls the BLW gain from about 0.71 to 0.57, and the 0.7 MHz tone drops from 35 dB to 22.8 and 23.3 dB during the runs. At 0.5 MHz the cell locks late in one simulator's random stream, and the tone drops to 5.3 dB with 133 decision errors. With `BLW_CORNER` set to the transformer's corner, as the specification asks, both cases hold 35 dB with no decision error. The six cases at the 100 kHz corner and the four other cases at the 200 kHz corner pass. |
 | `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
 | `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
 | `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
