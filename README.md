@@ -145,10 +145,9 @@ every register at X, finds every control output known after reset. `make pnr` to
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones, near-DC tones at
-the worst transformer corner, two tones present from link start on 100 m and
-a 3 dB far-end amplitude step on 100 m still cost suppression or decisions,
-as the list below says.
+seed of their tests, but the corner cases of crossing tones, two tones present
+from link start on 100 m and a 3 dB far-end amplitude step on 100 m still cost
+suppression or decisions, as the list below says.
 
 ## Known issues
 
