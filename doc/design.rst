@@ -182,7 +182,12 @@ Tone cancellation
     sits 12 dB over the tracking weight's noise floor. Two cells are
     duplicates only while their frequencies are closer than the beat that one
     weight follows to 25 dB, so the cell freed by that rule leaves nothing
-    uncancelled. A pull-in pauses while the front end flags a long run, and it
+    uncancelled. Two tracking cells closer than twice the weight's bandwidth
+    share both tones, and each weight follows the other tone's beat. Their
+    PLLs then narrow to a quarter of their tracking bandwidth and turn the
+    frequency by the drift each learned in tracking, so that neither reads
+    the other tone's beat as its own phase error and each leaves the crossing
+    on its own tone. A pull-in pauses while the front end flags a long run, and it
     freezes the equalizer for a bounded time only. During the blind start a
     pull-in runs beside the path, so a spurious peak costs the equalizer
     neither time nor noise. A cell whose frequency falls below a quarter bin

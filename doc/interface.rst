@@ -858,14 +858,55 @@ crossing the weaker cell is freed while the tones are within
 ``RFI_DUP_DIST``, the other cell cancels both, and the scan hands the second
 tone to the freed cell again as the tones separate.
 
+Crossing gear
+~~~~~~~~~~~~~
+
+While both cells are in their tracking gear and their words are less than
+``RFI_CROSS.DISTANCE`` apart but more than ``RFI_DUP_DIST``, both run in the
+crossing gear. The weight adapts as in tracking. The PLL steps the phase by
+D · 2^-KP and the frequency by D · 2^-KI cycles per symbol, with KP and KI
+from ``RFI_CROSS_PLL``, and the frequency also turns by the cell's drift d in
+every symbol that the cell runs. At ``RFI_DUP_DIST`` or closer the cells run
+their tracking gear.
+
+The drift is the average frequency step of the cell's PLL. Each tracking
+update with the frequency step s sets d ← d + 2^-DRIFT · (s - d), and each
+crossing gear update sets d ← d + 2^-DRIFT · s, with DRIFT from
+``RFI_CROSS_PLL``. The drift holds while both cells track with their words
+closer than ``RFI_CROSS.DISTANCE`` outside the crossing gear, and a handover
+clears it. Each condition takes effect in the cycle after the words or the
+gears change.
+
+Two cells closer than ``RFI_CROSS.DISTANCE`` share both tones. Each weight
+follows the other tone's beat with β / sqrt(Ω² + β²) of its amplitude,
+β = 2^-(W_TRACK+1), which is more than -7 dB, and the tracking PLL, whose
+natural frequency sqrt(π · 2^-KI_TRACK) is 1.7·10^-3 rad per symbol, close to
+β, reads that beat as phase error. Without the crossing gear the cells trade
+tones and can come out between them. Within ``RFI_DUP_DIST`` one weight
+follows both tones to 25 dB, so the tracking gear costs nothing there, and a
+cell whose tone was removed at the crossing joins the other cell and is
+freed by the duplicate rule. The reset values follow from these bandwidths:
+
+- ``RFI_CROSS.DISTANCE`` is 2^(24-W_TRACK)/(2π) = 10,430 LSB (77.7 kHz), twice
+  the weight's bandwidth, where the other tone's beat is 7 dB below the
+  weight's own tone.
+- KP and KI are those of the tracking gear plus 4. The natural frequency falls
+  to 4.3·10^-4 rad per symbol, under a quarter of β, and the proportional
+  path to 1/16, so the PLL passes little of the other tone's beat.
+- DRIFT is 12. In tracking the average spans 4,096 updates, seven times the
+  tracking PLL's time constant (578 symbols), so it does not follow the
+  PLL's own transients. In the crossing gear the drift integrates the narrow
+  loop's correction, which removes a drift error with the time constant
+  2^DRIFT, 1.8 times the narrow loop's own (2,300 symbols), so the loop stays
+  damped.
+
 Two tones that cross at a relative sweep of at least 5 kHz/ms are each
 suppressed by at least 25 dB outside the crossing window, and no decision is
-wrong. Inside the window each cell's weight also follows the other tone's
-beat, the PLLs see that beat as phase error, and the cells may trade tones or
-be freed and handed a tone again. The window lasts while the tones are closer
-than twice the tracking weight's bandwidth, 2^-W_TRACK/(2π) cycles per symbol
-(77.7 kHz at W_TRACK = 8), and for 16,384 symbols after they leave that
-distance.
+wrong. Inside the window both weights share both tones, and the suppression
+may dip below 25 dB for a while after the tones meet. The window lasts while
+the tones are closer than twice the tracking weight's bandwidth,
+2^-W_TRACK/(2π) cycles per symbol (77.7 kHz at W_TRACK = 8), and for 16,384
+symbols after they leave that distance.
 
 Other events
 ~~~~~~~~~~~~
@@ -1112,6 +1153,8 @@ Offset  Name                   Access  Contents
 0x330   LOSS_HOLDOFF           RW      [19:0] IDLE wait after signal loss, in symbols
 0x360   RFI_CONFIRM            RW      [19:0] lock confirmation in tracking updates
 0x364   RFI_FREEZE             RW      [19:0] equalizer freeze per pull-in, symbols
+0x368   RFI_CROSS              RW      [15:0] crossing gear distance, frequency LSB
+0x36C   RFI_CROSS_PLL          RW      crossing gear PLL gains and drift average
 0x3A0   BLW_CORNER             RW      BLW low-pass corner as two shifts
 0x3A4   BLW_GAIN               RO      [15:0] BLW gain g, s2.13, 0x1000 after reset
 0x3A8   BLW_TRIM               RO      [15:0] BLW trim t, s0.15, 0 after reset
@@ -1241,6 +1284,10 @@ LOSS_HOLDOFF          19:0    HOLDOFF          65536    symbols of signal detect
                                                         activity check or a failed round
 RFI_CONFIRM           19:0    DWELL            4096     tracking updates at or above RFI_DET_THR
 RFI_FREEZE            19:0    LENGTH           8192     symbols of pull-in that freeze the equalizer
+RFI_CROSS             15:0    DISTANCE         10430    word distance of the crossing gear
+RFI_CROSS_PLL         4:0     KP               16       proportional shift, crossing gear
+RFI_CROSS_PLL         12:8    KI               24       integral shift, crossing gear
+RFI_CROSS_PLL         20:16   DRIFT            12       drift average over 2^DRIFT updates
 BLW_CORNER            4:0     SHIFT_A          8        first low-pass term, 0 drops it
 BLW_CORNER            12:8    SHIFT_B          10       second low-pass term, 0 drops it
 ====================  ======  ===============  =======  ====================================
