@@ -204,6 +204,8 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ACTIVITY_MAX = 12'h328;
   localparam logic [APB_ADDR_W-1:0] REG_RFI_CONFIRM = 12'h360;
   localparam logic [APB_ADDR_W-1:0] REG_RFI_FREEZE = 12'h364;
+  localparam logic [APB_ADDR_W-1:0] REG_RFI_CROSS = 12'h368;
+  localparam logic [APB_ADDR_W-1:0] REG_RFI_CROSS_PLL = 12'h36C;
   localparam logic [APB_ADDR_W-1:0] REG_LOSS_HOLDOFF = 12'h330;
   localparam logic [APB_ADDR_W-1:0] REG_BLW_CORNER = 12'h3A0;
   localparam logic [APB_ADDR_W-1:0] REG_BLW_GAIN = 12'h3A4;
@@ -329,6 +331,10 @@ package amq_pkg;
     logic [11:0] rfi_phase_thr;
     logic [DWELL_W-1:0] rfi_confirm;
     logic [DWELL_W-1:0] rfi_freeze;
+    logic [15:0] rfi_cross_dist;
+    logic [SHIFT_W-1:0] pll_kp_cross;
+    logic [SHIFT_W-1:0] pll_ki_cross;
+    logic [SHIFT_W-1:0] rfi_drift_shift;
     // tone acquisition
     logic [2:0] acq_avg;
     logic [5:0] acq_floor_ratio;
@@ -424,6 +430,10 @@ package amq_pkg;
       rfi_phase_thr: 12'd256,
       rfi_confirm: 20'd4096,
       rfi_freeze: 20'd8192,
+      rfi_cross_dist: 16'd10430,  // 2^(24 - W_TRACK) / (2 pi)
+      pll_kp_cross: 5'd16,
+      pll_ki_cross: 5'd24,
+      rfi_drift_shift: 5'd12,
       acq_avg: 3'd1,
       acq_floor_ratio: 6'd12,
       acq_level_guard: 3'd1,

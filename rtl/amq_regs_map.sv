@@ -609,6 +609,22 @@ module amq_regs_map
         config_next.rfi_freeze = write_word[19:0];
       end
 
+      REG_RFI_CROSS: begin
+        read_word[15:0] = config_q.rfi_cross_dist;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.rfi_cross_dist = write_word[15:0];
+      end
+
+      REG_RFI_CROSS_PLL: begin
+        read_word[4:0] = config_q.pll_kp_cross;
+        read_word[12:8] = config_q.pll_ki_cross;
+        read_word[20:16] = config_q.rfi_drift_shift;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.pll_kp_cross = write_word[4:0];
+        config_next.pll_ki_cross = write_word[12:8];
+        config_next.rfi_drift_shift = write_word[20:16];
+      end
+
       REG_LOSS_HOLDOFF: begin
         read_word[DWELL_W-1:0] = config_q.loss_holdoff;
         write_word = merge_bytes(read_word, byte_mask, strobed_data);

@@ -41,6 +41,8 @@ module amq_rfi
   logic        [  CELLS-1:0] lost;
   logic        [  CELLS-1:0] cell_clip;
   logic        [  CELLS-1:0] duplicate;
+  logic                      pair_near;
+  logic                      pair_merged;
 
   logic signed [  SUM_W-1:0] canceller_sum;
   logic                      canceller_high;
@@ -138,6 +140,8 @@ module amq_rfi
         .handover     (cells.handover && (cells.handover_cell == index)),
         .handover_freq(cells.handover_freq),
         .duplicate    (duplicate[index]),
+        .pair_near    (pair_near),
+        .pair_merged  (pair_merged),
         .canceller_out(canceller_view[index]),
         .slicer_error (dec.error),
         .level        (dec.level),
@@ -167,14 +171,18 @@ module amq_rfi
 
   // Duplicate rule
   amq_rfi_pair u_pair (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .dup_dist (regbus.cfg.rfi_dup_dist),
-      .dup_dwell(regbus.cfg.rfi_dup_dwell),
-      .running  (running),
-      .freq_word(freq_word),
-      .power    (power),
-      .duplicate(duplicate)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dup_dist   (regbus.cfg.rfi_dup_dist),
+      .dup_dwell  (regbus.cfg.rfi_dup_dwell),
+      .cross_dist (regbus.cfg.rfi_cross_dist),
+      .running    (running),
+      .track      (track),
+      .freq_word  (freq_word),
+      .power      (power),
+      .duplicate  (duplicate),
+      .pair_near  (pair_near),
+      .pair_merged(pair_merged)
   );
 
   // Pull-ins in BLIND never freeze the equalizer. The error of a preset that

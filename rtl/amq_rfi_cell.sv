@@ -15,6 +15,8 @@ module amq_rfi_cell
     input  logic                  handover,
     input  freq_t                 handover_freq,
     input  logic                  duplicate,
+    input  logic                  pair_near,
+    input  logic                  pair_merged,
     input  eq_t                   canceller_out,
     input  eq_t                   slicer_error,
     input  level_t                level,
@@ -99,6 +101,9 @@ module amq_rfi_cell
   logic                               flush;
   logic                               start_pullin;
   logic                               take_handover;
+  logic                               crossing;
+  logic        [         SHIFT_W-1:0] kp_shift;
+  logic        [         SHIFT_W-1:0] ki_shift;
 
   logic        [    SINE_PHASE_W-1:0] phase;
   logic signed [          SINE_W-1:0] cosine;
@@ -256,6 +261,25 @@ module amq_rfi_cell
   // counting, so a run flag that never clears cannot hold the cell.
   assign paused   = (state == CELL_PULLIN) && run_active;
 
+  // A tracking cell near the other one narrows its PLL and turns its
+  // frequency by the drift it learned, so the other tone's beat cannot pull it.
+  // As close as duplicates, one weight follows both tones and the tracking
+  // gear returns, so a cell whose tone is gone joins the other one.
+  assign crossing = pair_near && !pair_merged && tracking && !flush;
+
+  always_comb begin
+    if (crossing) begin
+      kp_shift = cfg.pll_kp_cross;
+      ki_shift = cfg.pll_ki_cross;
+    end else if (detector_track) begin
+      kp_shift = cfg.pll_kp_track;
+      ki_shift = cfg.pll_ki_track;
+    end else begin
+      kp_shift = cfg.pll_kp_pullin;
+      ki_shift = cfg.pll_ki_pullin;
+    end
+  end
+
   // Oscillator and loop filter
   amq_rfi_nco #(
       .PHASE_W      (PHASE_W),
@@ -263,18 +287,21 @@ module amq_rfi_cell
       .DETECTOR_W   (DETECTOR_W),
       .DETECTOR_FRAC(DETECTOR_FRAC)
   ) u_nco (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .run      (running),
-      .load     (state == CELL_FREE && take_handover),
-      .load_freq(handover_freq),
-      .correct  (detector_valid && running && !flush && !paused),
-      .detector (detector),
-      .kp_shift (detector_track ? cfg.pll_kp_track : cfg.pll_kp_pullin),
-      .ki_shift (detector_track ? cfg.pll_ki_track : cfg.pll_ki_pullin),
-      .phase_out(phase),
-      .freq_word(freq_word),
-      .clip     (nco_clip)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .run        (running),
+      .load       (state == CELL_FREE && take_handover),
+      .load_freq  (handover_freq),
+      .correct    (detector_valid && running && !flush && !paused),
+      .detector   (detector),
+      .kp_shift   (kp_shift),
+      .ki_shift   (ki_shift),
+      .learn      (detector_track && tracking && (crossing || !pair_near)),
+      .crossing   (crossing),
+      .drift_shift(cfg.rfi_drift_shift),
+      .phase_out  (phase),
+      .freq_word  (freq_word),
+      .clip       (nco_clip)
   );
 
   // Cosine and sine, two stages ahead of the estimate

@@ -7,10 +7,14 @@ module amq_rfi_pair
     input  logic                rst_n,
     input  logic  [       15:0] dup_dist,
     input  logic  [DWELL_W-1:0] dup_dwell,
+    input  logic  [       15:0] cross_dist,
     input  logic  [  CELLS-1:0] running,
+    input  logic  [  CELLS-1:0] track,
     input  freq_t               freq_word[CELLS],
     input  logic  [POWER_W-1:0] power    [CELLS],
-    output logic  [  CELLS-1:0] duplicate
+    output logic  [  CELLS-1:0] duplicate,
+    output logic                pair_near,
+    output logic                pair_merged
 );
 
   freq_t               distance;
@@ -23,6 +27,11 @@ module amq_rfi_pair
   assign distance = (freq_word[0] >= freq_word[1]) ? freq_word[0] - freq_word[1] :
       freq_word[1] - freq_word[0];
   assign close = (&running) && (distance <= NCO_W'(dup_dist));
+
+  // Both tracking cells run the crossing gear while their words are near,
+  // unless they are as close as duplicates
+  assign pair_near   = (&track) && (distance < NCO_W'(cross_dist));
+  assign pair_merged = distance <= NCO_W'(dup_dist);
 
   // Count symbols spent close together
   assign count_next = (DWELL_W + 1)'(count) + 1'b1;

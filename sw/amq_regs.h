@@ -77,6 +77,8 @@
 #define AMQ_REG_ACTIVITY_MAX                         0x328u
 #define AMQ_REG_RFI_CONFIRM                          0x360u
 #define AMQ_REG_RFI_FREEZE                           0x364u
+#define AMQ_REG_RFI_CROSS                            0x368u
+#define AMQ_REG_RFI_CROSS_PLL                        0x36Cu
 #define AMQ_REG_LOSS_HOLDOFF                         0x330u
 #define AMQ_REG_BLW_CORNER                           0x3A0u
 #define AMQ_REG_BLW_GAIN                             0x3A4u
@@ -613,6 +615,20 @@
 #define AMQ_RFI_FREEZE_LENGTH_SHIFT                  0u
 #define AMQ_RFI_FREEZE_LENGTH_MASK                   0x000FFFFFu
 #define AMQ_RFI_FREEZE_RESET                         0x00002000u
+
+/* RFI_CROSS (RW) */
+#define AMQ_RFI_CROSS_DISTANCE_SHIFT                 0u
+#define AMQ_RFI_CROSS_DISTANCE_MASK                  0x0000FFFFu
+#define AMQ_RFI_CROSS_RESET                          0x000028BEu
+
+/* RFI_CROSS_PLL (RW) */
+#define AMQ_RFI_CROSS_PLL_KP_SHIFT                   0u
+#define AMQ_RFI_CROSS_PLL_KP_MASK                    0x0000001Fu
+#define AMQ_RFI_CROSS_PLL_KI_SHIFT                   8u
+#define AMQ_RFI_CROSS_PLL_KI_MASK                    0x00001F00u
+#define AMQ_RFI_CROSS_PLL_DRIFT_SHIFT                16u
+#define AMQ_RFI_CROSS_PLL_DRIFT_MASK                 0x001F0000u
+#define AMQ_RFI_CROSS_PLL_RESET                      0x000C1810u
 
 /* LOSS_HOLDOFF (RW) */
 #define AMQ_LOSS_HOLDOFF_HOLDOFF_SHIFT               0u
