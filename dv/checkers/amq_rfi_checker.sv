@@ -24,7 +24,11 @@ module amq_rfi_checker
     input logic    [DWELL_W-1:0] confirm,
     input logic                  pullin,
     input logic                  run_active,
-    input logic                  freezing
+    input logic                  freezing,
+    input logic                  crossing,
+    input logic                  merged,
+    input logic                  drift_update,
+    input logic    [       71:0] drift
 );
 
   // Lock only in the tracking gear, only with |w|^2 at or above the threshold
@@ -75,6 +79,17 @@ module amq_rfi_checker
       handover && !free_all
   ));
 
+  // The crossing gear runs only in tracking
+  a_cross_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n) crossing |-> track);
+
+  // The drift moves only on a PLL update or a handover, and never while merged
+  a_drift_on_update :
+  assert property (@(posedge clk) disable iff (!rst_n) !drift_update |=> $stable(drift));
+
+  a_merged_keeps_drift :
+  assert property (@(posedge clk) disable iff (!rst_n) merged && track |=> $stable(drift));
+
   // Events mark the edges of the reported lock
   a_acquired_edge :
   assert property (@(posedge clk) disable iff (!rst_n) acquired == (lock && !$past(lock)));
@@ -106,5 +121,9 @@ bind amq_rfi_cell amq_rfi_checker u_rfi_checker (
     .confirm      (cfg.rfi_confirm),
     .pullin       (pullin),
     .run_active   (run_active),
-    .freezing     (freezing)
+    .freezing     (freezing),
+    .crossing     (crossing),
+    .merged       (pair_near && pair_merged),
+    .drift_update (u_nco.correct || u_nco.load),
+    .drift        (72'(u_nco.drift))
 );

@@ -12,6 +12,8 @@ module amq_rfi_cell_formal
     input logic handover,
     input freq_t handover_freq,
     input logic duplicate,
+    input logic pair_near,
+    input logic pair_merged,
     input eq_t canceller_out,
     input eq_t slicer_error,
     input level_t level,
@@ -37,6 +39,9 @@ module amq_rfi_cell_formal
   logic                  held_last;
   logic    [DWELL_W-1:0] count_last;
   logic                  confirming_last;
+  logic                  update_last;
+  logic                  merged_last;
+  logic    [       71:0] drift_last;
   logic                  unused_outputs;
 
   amq_rfi_cell u_cell (
@@ -49,6 +54,8 @@ module amq_rfi_cell_formal
       .handover     (handover),
       .handover_freq(handover_freq),
       .duplicate    (duplicate),
+      .pair_near    (pair_near),
+      .pair_merged  (pair_merged),
       .canceller_out(canceller_out),
       .slicer_error (slicer_error),
       .level        (level),
@@ -80,6 +87,9 @@ module amq_rfi_cell_formal
     threshold_last <= cfg.rfi_det_thr;
     held_last <= u_cell.held;
     count_last <= u_cell.u_lock.confirm_count;
+    update_last <= u_cell.u_nco.correct || u_cell.u_nco.load || !rst_n;
+    merged_last <= pair_near && pair_merged && track && rst_n;
+    drift_last <= 72'(u_cell.u_nco.drift);
     confirming_last <= u_cell.u_lock.track_update && u_cell.u_lock.update_detected &&
         u_cell.tracking && !run_active;
   end
@@ -94,6 +104,12 @@ module amq_rfi_cell_formal
       assert (!lock || u_cell.held);
       assert (!u_cell.u_lock.held_next || u_cell.held ||
               (u_cell.u_lock.confirm_count >= cfg.rfi_confirm));
+
+      // The crossing gear runs only in tracking, and the drift moves only on a
+      // PLL update or a handover, never while the cells are merged
+      assert (!u_cell.crossing || track);
+      assert (update_last || (72'(u_cell.u_nco.drift) == drift_last));
+      assert (!merged_last || (72'(u_cell.u_nco.drift) == drift_last));
 
       // The dwell counts only tracking updates at or above the threshold
       assert (u_cell.u_lock.confirm_count == '0 || u_cell.u_lock.confirm_count == count_last ||

@@ -25,6 +25,8 @@ module tb;
   logic                  handover;
   freq_t                 handover_freq;
   logic                  duplicate;
+  logic                  pair_near;
+  logic                  pair_merged;
   eq_t                   canceller_out;
   eq_t                   slicer_error;
   level_t                level;
@@ -54,6 +56,8 @@ module tb;
       .handover     (handover),
       .handover_freq(handover_freq),
       .duplicate    (duplicate),
+      .pair_near    (pair_near),
+      .pair_merged  (pair_merged),
       .canceller_out(canceller_out),
       .slicer_error (slicer_error),
       .level        (level),
@@ -250,6 +254,8 @@ module tb;
     handover = 1'b0;
     handover_freq = '0;
     duplicate = 1'b0;
+    pair_near = 1'b0;
+    pair_merged = 1'b0;
     canceller_out = '0;
     slicer_error = '0;
     adapt_ok = 1'b1;
