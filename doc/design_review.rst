@@ -175,3 +175,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - At the 200 kHz transformer corner an error-driven BLW loop needs about 800 kHz of bandwidth to hold a long run's wander away from the slicer threshold, and at that bandwidth it takes in a tone near 0.7 MHz, so the cells lock near DC where no tone is.
      - The wander is predicted from the decisions through a first-order low-pass at the programmed corner, times an adaptive gain, plus an adaptive trim. Both adapt far below the tone band, the prediction starts in TRAIN, and in TRACK the gain and trim update on the strobe only, runs included.
      - ``top/tone_near_dc``, ``top/loops_long_run_10m``, ``top/loops_long_run_100m``, ``top/blw_bound``
+   * - R20
+     - high
+     - Two tones crossing at 20 kHz/ms each way, both cells locked. Closer than twice the weight's bandwidth (77.7 kHz) each weight follows the other tone's beat at more than -7 dB, and the tracking PLL, whose natural frequency is close to that bandwidth, reads the beat as phase error. The PLLs trade the tones, and outside the crossing window a tone is left 12 to 23 dB down, with decision errors on some seeds.
+     - Between ``RFI_DUP_DIST`` and ``RFI_CROSS.DISTANCE`` (77.7 kHz) both tracking cells run a crossing gear: PLL shifts 4 larger than in tracking, and the frequency turned every symbol by the drift that each cell learned in tracking while the other cell was far. Each cell stays on its own tone. Within ``RFI_DUP_DIST`` the tracking gear returns, so a cell whose tone was removed at the crossing joins the other one and the duplicate rule frees it.
+     - ``top/tone_cross_*``, ``top/tone_cross_unkey``, the tone cell proof of ``make formal``
