@@ -76,7 +76,7 @@ also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
   amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
-  second-order PLL) and a 64-bin windowed Goertzel scan, whitened against the
+  second-order PLL with a narrow crossing gear driven by a learned drift) and a 64-bin windowed Goertzel scan, whitened against the
   MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity and MLT-3 order check,
@@ -159,10 +159,10 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| Crossing tones: `top/tone_cross_fast` (five seeds), `top/tone_cross_slow` (two), `top/tone_cross_still_up` (three), `top/tone_cross_still_down` (two), `top/tone_cross_wide` (two) | Interference corner case missed. Near the crossing window both tracking weights share both tones and the PLLs trade them, so outside the window a tone is suppressed by 12.0 to 19.7 dB (limit 25 dB), with decision errors on some seeds. The 5 kHz/ms and one-still crossings run on fewer than five seeds, because one such run takes 1 to 4 million symbols. |
+| Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (two seeds), `top/tone_cross_still_up_s2`, `_s3`, `top/tone_cross_still_down` (two seeds), `top/tone_cross_wide` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. |
 | Near-DC tones at the 200 kHz transformer corner: `top/tone_dc_500k_c200k_10m`, `_700k_c200k_10m`, `_1000k_c200k_10m`, `_500k_c200k_100m`, `_700k_c200k_100m`, `_1000k_c200k_100m` | Interference corner case missed. On 10 m the scan hands over other bins before bin 1 or the tone gets no cell within 40,000 symbols. On 100 m the tone reaches 25 dB and then drops to 18.3 and 23.8 dB during the long runs that follow, because the BLW gain converges slowly at the decimated strobe. On 100 m at 1.0 MHz, one simulator's random stream gives 818 decision errors during the runs. The six cases at the 100 kHz corner pass. Two of the 10 m cases pass in one simulator's random stream and fail in the other's. |
 | `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
-| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
+| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB). No cell reports lock without a tone in any of them. |
 | `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and about 7,800 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | `top/loops_amplitude_step_10m_m3`, `_100m_m1p5` | A falling far-end amplitude step in TRACK (-3 dB on 10 m, -1.5 dB on 100 m) makes 382 and 72 decisions wrong. The outer decisions' errors pass A/4, so the BLW low-pass takes them as 0, which keeps wrong decisions under an uncancelled tone out of the predicted wander, until the level has followed the step. Rising steps of 1.5 and 3 dB on 10 m and of 1.5 dB on 100 m pass with no decision error. |
