@@ -187,7 +187,9 @@ Tone cancellation
     PLLs then narrow to a quarter of their tracking bandwidth and turn the
     frequency by the drift each learned in tracking, so that neither reads
     the other tone's beat as its own phase error and each leaves the crossing
-    on its own tone. A pull-in pauses while the front end flags a long run, and it
+    on its own tone. As close as duplicates the tracking gear returns, so a
+    cell whose tone was removed at the crossing joins the other cell and the
+    duplicate rule frees it. A pull-in pauses while the front end flags a long run, and it
     freezes the equalizer for a bounded time only. During the blind start a
     pull-in runs beside the path, so a spurious peak costs the equalizer
     neither time nor noise. A cell whose frequency falls below a quarter bin
