@@ -355,6 +355,37 @@ module tb;
     expect_true(lock && lost_events == 0, "lock held through the drift");
   endtask
 
+  // Crossing gear on a lone drifting tone, against the plant's frequency
+  task automatic test_cross_gear();
+    int  design_at;
+    int  model_at;
+    int  engaged;
+    real worst;
+    real design_db;
+    start_test(0.25, 20.3 * BIN, DRIFT, 0.02);
+    give_bin(20);
+    wait_track(16384, design_at, model_at);
+    run(24576);
+    pair_near = 1'b1;
+    engaged = 0;
+    worst = 0.0;
+    for (int n = 0; n < 40000; n++) begin
+      if (n == 20000) clear_measure();
+      step();
+      if (dut.crossing) engaged++;
+      if (word_error() > worst) worst = word_error();
+      if (-word_error() > worst) worst = -word_error();
+    end
+    design_db = to_db(tone_power / design_residual);
+    pair_near = 1'b0;
+    $display("  crossing gear: %0d of 40000 symbols engaged, worst word error %0.1f LSB, %0.1f dB",
+             engaged, worst, design_db);
+    expect_true(engaged == 40000, "crossing gear engaged on every symbol");
+    expect_true(worst < 512.0, "design follows the drift within 512 LSB in the crossing gear");
+    expect_true(design_db >= 25.0, "tone suppressed by 25 dB in the crossing gear");
+    expect_true(lock && lost_events == 0, "lock held in the crossing gear");
+  endtask
+
   // Suppression against the model, at the weakest and the strongest target level
   task automatic suppression_case(real amp, real freq, int bin);
     real design_db;
@@ -619,6 +650,7 @@ module tb;
       "freeze": test_freeze();
       "weak": test_weak();
       "clip": test_clip();
+      "cross_gear": test_cross_gear();
       default: begin
         $display("  unknown test %s", name);
         failures++;
@@ -628,7 +660,7 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[12] = '{
+  localparam string TESTS[13] = '{
       "pullin",
       "drift",
       "suppression",
@@ -640,7 +672,8 @@ module tb;
       "run",
       "freeze",
       "weak",
-      "clip"
+      "clip",
+      "cross_gear"
   };
 
   initial begin
