@@ -35,7 +35,9 @@ module amq_rfi_nco
   localparam int FREQ_SUM_W = FREQ_STEP_W + 2;
   localparam int DRIFT_W = FREQ_STEP_W + DRIFT_FRAC;
   localparam int DRIFT_SUM_W = DRIFT_W + 1;
-  localparam logic signed [DRIFT_SUM_W-1:0] DRIFT_MAX = DRIFT_SUM_W'({1'b0, {(DRIFT_W - 1) {1'b1}}});
+  localparam logic signed [DRIFT_SUM_W-1:0] DRIFT_MAX = DRIFT_SUM_W'({
+    1'b0, {(DRIFT_W - 1) {1'b1}}
+  });
   localparam logic signed [DRIFT_SUM_W-1:0] DRIFT_MIN = -DRIFT_MAX - 1;
 
   // Highest word is half a cycle per symbol, a real tone never needs more
@@ -59,15 +61,15 @@ module amq_rfi_nco
   logic                          advance;
 
   // Scale the detector into a phase kick and a frequency step
-  assign phase_step = PHASE_W'((PHASE_STEP_W'(detector) <<< PHASE_ALIGN) >>> kp_shift);
-  assign freq_step  = (FREQ_STEP_W'(detector) <<< FREQ_ALIGN) >>> ki_shift;
+  assign phase_step  = PHASE_W'((PHASE_STEP_W'(detector) <<< PHASE_ALIGN) >>> kp_shift);
+  assign freq_step   = (FREQ_STEP_W'(detector) <<< FREQ_ALIGN) >>> ki_shift;
 
   // Average the frequency steps into a drift per symbol. In the crossing gear
   // the step includes the drift, so the drift integrates the narrow loop's
   // correction and a drift learned with an error still converges there.
   assign step_scaled = DRIFT_SUM_W'(freq_step) <<< DRIFT_FRAC;
   assign drift_error = crossing ? step_scaled : step_scaled - DRIFT_SUM_W'(drift);
-  assign drift_sum = DRIFT_SUM_W'(drift) + (drift_error >>> drift_shift);
+  assign drift_sum   = DRIFT_SUM_W'(drift) + (drift_error >>> drift_shift);
 
   always_comb begin
     if (drift_sum > DRIFT_MAX) drift_next = DRIFT_MAX[DRIFT_W-1:0];
@@ -86,10 +88,11 @@ module amq_rfi_nco
   assign advance = correct || (run && crossing);
 
   // Integrate the frequency and clamp it to the first Nyquist zone
-  assign freq_sum   = $signed(FREQ_SUM_W'(freq)) + (correct ? FREQ_SUM_W'(freq_step) : '0) +
-      FREQ_SUM_W'(drift_step);
-  assign freq_low   = freq_sum < 0;
-  assign freq_high  = freq_sum > $signed(FREQ_SUM_W'(FREQ_MAX));
+  assign freq_sum = $signed(
+      FREQ_SUM_W'(freq)
+  ) + (correct ? FREQ_SUM_W'(freq_step) : '0) + FREQ_SUM_W'(drift_step);
+  assign freq_low = freq_sum < 0;
+  assign freq_high = freq_sum > $signed(FREQ_SUM_W'(FREQ_MAX));
 
   always_comb begin
     if (freq_low) freq_next = '0;

@@ -10,8 +10,8 @@ module amq_rfi_pair
     input  logic  [       15:0] cross_dist,
     input  logic  [  CELLS-1:0] running,
     input  logic  [  CELLS-1:0] track,
-    input  freq_t               freq_word[CELLS],
-    input  logic  [POWER_W-1:0] power    [CELLS],
+    input  freq_t               freq_word  [CELLS],
+    input  logic  [POWER_W-1:0] power      [CELLS],
     output logic  [  CELLS-1:0] duplicate,
     output logic                pair_near,
     output logic                pair_merged
@@ -30,7 +30,7 @@ module amq_rfi_pair
 
   // Both tracking cells run the crossing gear while their words are near,
   // unless they are as close as duplicates
-  assign pair_near   = (&track) && (distance < NCO_W'(cross_dist));
+  assign pair_near = (&track) && (distance < NCO_W'(cross_dist));
   assign pair_merged = distance <= NCO_W'(dup_dist);
 
   // Count symbols spent close together
