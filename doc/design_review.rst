@@ -180,3 +180,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - A decision whose error passes A/4 enters the BLW low-pass as 0. After a -3 dB far-end amplitude step in TRACK on 10 m the error of every outer decision passes A/4 until the level follows, the low-pass takes the right decisions as 0, the predicted wander collapses and 382 decisions are wrong (72 after a -1.5 dB step on 100 m).
      - Each outer decision is judged after a mean of the level error over 2^6 outer decisions has been taken out. An amplitude step moves every outer error the same way against its sign and the mean absorbs it within about 10 decisions, while the wrong decisions under a tone have errors of both signs and stay out.
      - ``top/loops_amplitude_step_10m_m3``, ``top/loops_amplitude_step_100m_m1p5``, ``top/tone_removed``, ``top/tone_am_bursts``, ``top/tone_removed_tracking``
+   * - R21
+     - high
+     - Two tones crossing at 20 kHz/ms each way, both cells locked. Closer than twice the weight's bandwidth (77.7 kHz) each weight follows the other tone's beat at more than -7 dB, and the tracking PLL, whose natural frequency is close to that bandwidth, reads the beat as phase error. The PLLs trade the tones, and outside the crossing window a tone is left 12 to 23 dB down, with decision errors on some seeds.
+     - Between ``RFI_DUP_DIST`` and ``RFI_CROSS.DISTANCE`` (77.7 kHz) both tracking cells run a crossing gear: PLL shifts 4 larger than in tracking, and the frequency turned every symbol by the drift that each cell learned in tracking while the other cell was far. Each cell stays on its own tone. Within ``RFI_DUP_DIST`` the tracking gear returns, so a cell whose tone was removed at the crossing joins the other one and the duplicate rule frees it.
+     - ``top/tone_cross_*``, ``top/tone_cross_unkey``, the tone cell proof of ``make formal``
