@@ -185,7 +185,9 @@ Tone cancellation
     uncancelled. A pull-in pauses while the front end flags a long run, and it
     freezes the equalizer for a bounded time only. During the blind start a
     pull-in runs beside the path, so a spurious peak costs the equalizer
-    neither time nor noise. A cell whose frequency falls below a quarter bin
+    neither time nor noise. The scan waits for such a pull-in to end, because
+    its tone stays in the error meanwhile and would be handed to the other
+    cell as well. A cell whose frequency falls below a quarter bin
     is freed, because the residual wander of the baseline loop would
     otherwise hold it there.
 

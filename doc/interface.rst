@@ -783,8 +783,9 @@ most ``RFI_FREEZE`` symbols of pull-in. After that the cell continues its
 pull-in until it settles or times out, and the equalizer adapts again. In
 BLIND a pull-in never freezes the equalizer, because the error of a preset
 that does not fit the cable yet shows spurious peaks that the scan hands over.
-The freeze flag is what the sequencer and the acquisition scan see as "a cell
-in pull-in".
+The freeze flag is what the sequencer sees as "a cell in pull-in". The
+acquisition scan sees it too, and in BLIND every pull-in (see Tone
+acquisition).
 
 Lock
 ~~~~
@@ -937,8 +938,11 @@ The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
 when either begins, so the DC of a long run is never taken for a tone in bin 1.
 The scan idles with its enables off while both cells are busy, while
-``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. A cell in pull-in
-counts here only while its pull-in freezes the equalizer (see Tone cells).
+``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a
+cell in pull-in counts here only while its pull-in freezes the equalizer (see
+Tone cells). In BLIND it counts for as long as it pulls in, because its
+estimate is kept out of v(n) until it tracks, and a scan would meanwhile find
+the same tone and hand it to the other cell.
 
 The reset values follow from these statistics. Before cancellation, the
 symbols that enter as y(n) add the data to the scan, whose whitened spectrum is

@@ -105,6 +105,7 @@ module amq_acq
   acq_state_e                     state_next;
   logic                           scan_allowed;
   logic                           pulling;
+  logic                           pulling_beside;
   logic                           start_scan;
   logic                           abort_scan;
   logic                           rest_clear;
@@ -155,7 +156,11 @@ module amq_acq
   // Scan permission
   assign scan_allowed = regbus.cfg.acq_en && !ctrl.init && (|cells.cell_free) &&
       ((ctrl.state == ST_BLIND) || (ctrl.state == ST_TRAIN) || (ctrl.state == ST_TRACK));
-  assign pulling = (|ctrl.cell_pullin) || ctrl.run_active;
+  // Pause also for a pull-in in BLIND, which runs beside the path without
+  // freezing the equalizer. Its tone stays in the error meanwhile, and a
+  // scan would hand the same tone to the other cell.
+  assign pulling_beside = (ctrl.state == ST_BLIND) && |(regbus.tone_busy & ~regbus.tone_track);
+  assign pulling = (|ctrl.cell_pullin) || pulling_beside || ctrl.run_active;
   assign rest_done = rest_count >= regbus.cfg.acq_rest;
 
   always_comb begin

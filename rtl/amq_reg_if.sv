@@ -103,5 +103,5 @@ interface amq_reg_if;
       output tone_busy, output tone_track, output ev_tone_acquired, output ev_tone_lost,
       output sat_rfi);
 
-  modport acq(input cfg, output acq_busy, output sat_acq);
+  modport acq(input cfg, input tone_busy, input tone_track, output acq_busy, output sat_acq);
 endinterface
