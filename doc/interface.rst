@@ -885,9 +885,13 @@ slicer input y(n) otherwise. Erased and guarded symbols enter as zero. A
 periodic Hann window (peak 1) precedes eight Goertzel lanes, each of which runs
 one bin k at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover
 the 64 bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE``
-dwells and the powers are summed. The power p(k) of a bin is the mean over those
-dwells of \|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of
-amplitude a at a bin centre gives 1024 · a².
+dwells. In each dwell the power of a bin, \|sum of h(m) · x(m) ·
+exp(-j2πkm/128)\|², is truncated to U16.8 and saturated. The power p(k) is the
+sum of these powers over the repeated dwells shifted right by
+``ACQ_CFG.AVERAGE``, so a tone of amplitude a at a bin centre gives 1024 · a².
+The window and the lanes round in fixed point, which moves p(k) from the value
+computed exactly on the same samples by less than two LSB or 0.1 dB, whichever
+is larger.
 
 Error from a misadjusted level or equalizer has the spectrum of the MLT-3
 symbols, which peaks near bin 16 at about 3 times its mean. Each power is
