@@ -272,9 +272,10 @@ module amq_acq
 
   // Scan the slicer error. Where |e| reaches a quarter level the decision may
   // be wrong and e folds a strong tone into harmonics, so the slicer input
-  // of that symbol is taken, which holds the tone unfolded.
-  assign error_wide = (EQ_W + 2)'(dec.error);
-  assign safe_limit = $signed((EQ_W + 2)'(dec.level >> 2));
+  // of that symbol is taken, which holds the tone unfolded. Compare 4 |e| with
+  // the level, because the level shifted right would lose the fraction of A/4.
+  assign error_wide = (EQ_W + 2)'(dec.error) <<< 2;
+  assign safe_limit = $signed((EQ_W + 2)'(dec.level));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
 
   always_ff @(posedge clk) begin
