@@ -175,7 +175,8 @@ package amq_tests_tone_pkg;
   //
   // Fed samples fill 128-symbol dwells of eight contiguous bins, each group repeated for
   // 2^ACQ_CFG.AVERAGE dwells, groups in increasing order. Guarded symbols enter as zero like
-  // erased ones, as every adaptive loop skips them. At the end of the scan the largest unmasked
+  // erased ones, as every adaptive loop skips them. Powers are truncated to U16.8 per dwell, and
+  // whitened by the integer table, as the scan does. At the end of the scan the largest unmasked
   // bin is compared with the detection threshold and the floor. The design's own handover must
   // agree, except where two bins or a threshold are too close to call.
   class scan_model;
@@ -184,6 +185,9 @@ package amq_tests_tone_pkg;
     localparam int MAX_DWELLS = 8 * GROUPS;
     localparam real CLOSE_DB = 1.0;
     localparam int DECISION_CYCLES = 256;
+    localparam real POWER_LSB = 256.0;
+    localparam real POWER_TOP = 16777215.0;
+    localparam real WHITEN_ONE = 4096.0;
 
     amq_env env;
     real window[DWELL];
@@ -203,6 +207,12 @@ package amq_tests_tone_pkg;
     real lag_sum;
     real lag_level;
     int previous_decision;
+    int held_decision;
+    int held_error;
+    int held_slicer_in;
+    bit held_erase;
+    bit held_usable;
+    int held_level;
     int floor_count;
     int position;
     int dwell;
@@ -263,8 +273,10 @@ package amq_tests_tone_pkg;
         mean += expected_power[k] / 63.0;
       end
       whiten[0] = 0.0;
-      for (int k = 1; k < ACQ_BINS; k++)
-        whiten[k] = expected_power[k] > mean ? mean / expected_power[k] : 1.0;
+      for (int k = 1; k < ACQ_BINS; k++) begin
+        whiten[k] = $floor(WHITEN_ONE * mean / expected_power[k] + 0.5);
+        if (whiten[k] > WHITEN_ONE) whiten[k] = WHITEN_ONE;
+      end
     endfunction
 
     local function void restart();
@@ -281,25 +293,45 @@ package amq_tests_tone_pkg;
       end
     endfunction
 
-    // Scan power of every bin from the dwells of its own group
+    // Power in U16.8: truncated to the LSB and saturated
+    local function real truncated(real value);
+      real lsb = $floor(value * POWER_LSB);
+      if (lsb > POWER_TOP) lsb = POWER_TOP;
+      return lsb / POWER_LSB;
+    endfunction
+
+    // Scan power of every bin from the dwells of its own group, the sum shifted right by AVERAGE
     local function void scan_powers();
       for (int k = 0; k < ACQ_BINS; k++) begin
         int first = (k / ACQ_LANES) * average;
-        power[k] = 0.0;
-        for (int d = 0; d < average; d++) power[k] += dwell_power[first+d][k] / real'(average);
+        real total = 0.0;
+        for (int d = 0; d < average; d++) total += dwell_power[first+d][k] * POWER_LSB;
+        power[k] = $floor(total / real'(average)) / POWER_LSB;
       end
     endfunction
 
     function void step(longint cycle);
       real x;
       real level;
-      int decision = 0;
+      int decision = held_decision;
       int lag_decision = previous_decision;
+      int error = held_error;
+      int slicer_in = held_slicer_in;
+      bit erase = held_erase;
+      bit usable = held_usable;
 
-      // Decision of this broadcast, and of the one before for the lag-1 guard
+      // The scan registers each broadcast before it feeds it, so a fed cycle takes the
+      // broadcast of the cycle before, and the lag-1 guard the one before that
+      level = real'(held_level);
+      previous_decision = held_decision;
+      held_decision = 0;
       if (probe_level > 0)
-        decision = int'((real'(probe_slicer_in) - real'(probe_error)) / real'(probe_level));
-      previous_decision = decision;
+        held_decision = int'((real'(probe_slicer_in) - real'(probe_error)) / real'(probe_level));
+      held_error = probe_error;
+      held_slicer_in = probe_slicer_in;
+      held_erase = probe_erase;
+      held_usable = probe_usable;
+      held_level = probe_level;
 
       // A scan starts when the scan goes busy and is dropped when it goes idle
       if (probe_scan_busy && !last_busy) restart();
@@ -309,20 +341,19 @@ package amq_tests_tone_pkg;
       if (!running || !probe_feed) return;
 
       // Sample of the scan: the error, or the slicer input for a large error
-      level = real'(probe_level);
-      if (!probe_erase && probe_usable) begin
+      if (!erase && usable) begin
         if (decision != 0) begin
-          if (probe_error != 0) guard_sum += (decision * probe_error > 0) ? 1.0 : -1.0;
+          if (error != 0) guard_sum += (decision * error > 0) ? 1.0 : -1.0;
           guard_level += 1.0;
         end
         if (lag_decision != 0) begin
-          if (probe_error != 0) lag_sum += (lag_decision * probe_error > 0) ? 1.0 : -1.0;
+          if (error != 0) lag_sum += (lag_decision * error > 0) ? 1.0 : -1.0;
           lag_level += 1.0;
         end
       end
-      if (probe_erase || !probe_usable) x = 0.0;
-      else if (4.0 * magnitude(real'(probe_error)) < level) x = real'(probe_error) / 1024.0;
-      else x = real'(probe_slicer_in) / 1024.0;
+      if (erase || !usable) x = 0.0;
+      else if (4.0 * magnitude(real'(error)) < level) x = real'(error) / 1024.0;
+      else x = real'(slicer_in) / 1024.0;
       x *= window[position];
 
       // Every bin in every dwell, which costs little and keeps the group schedule in one place
@@ -335,7 +366,7 @@ package amq_tests_tone_pkg;
 
       // End of a dwell
       for (int k = 0; k < ACQ_BINS; k++) begin
-        dwell_power[dwell][k] = bin_re[k] * bin_re[k] + bin_im[k] * bin_im[k];
+        dwell_power[dwell][k] = truncated(bin_re[k] * bin_re[k] + bin_im[k] * bin_im[k]);
         bin_re[k] = 0.0;
         bin_im[k] = 0.0;
       end
@@ -352,16 +383,43 @@ package amq_tests_tone_pkg;
       return best;
     endfunction
 
-    // Peak, floor and the bins too close to the peak to tell apart
-    local function void decide(longint cycle);
-      real margin = 10.0 ** (CLOSE_DB / 10.0);
-      real floor_limit;
-      real guard_error;
-      real lag_error;
+    // Two values closer than the model's accuracy: 1 dB, or two power LSBs for small values
+    local function bit near(real a, real b);
+      return magnitude(to_db(a) - to_db(b)) < CLOSE_DB || magnitude(a - b) <= 2.0 / POWER_LSB;
+    endfunction
+
+    // Outcome of the scan if bin k is its peak, and whether a test is too close to call
+    local function void outcome(int k, output bit pass, output bit close);
+      real sum = 0.0;
+      int count = 0;
+      real limit;
       real far = -1.0;
+      real guard_error = magnitude(guard_sum) * real'(1 << guard_shift);
+      real lag_error = magnitude(lag_sum) * real'(1 << guard_shift);
+      for (int b = 1; b < ACQ_BINS; b++) begin
+        if (b < k - 1 || b > k + 1) begin
+          sum += white[b];
+          count++;
+        end
+      end
+      limit = sum * floor_ratio / real'(count);
+      // Lower of the whitened bins two away from the peak, of those that exist
+      if (k - 2 >= 1) far = white[k-2];
+      if (k + 2 < ACQ_BINS && (far < 0.0 || white[k+2] < far)) far = white[k+2];
+      pass = power[k] > threshold && white[k] > limit && white[k] > 4.0 * far &&
+          guard_error <= guard_level && lag_error <= lag_level;
+      close = near(power[k], threshold) || near(white[k], limit) || near(white[k], 4.0 * far) ||
+          magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB ||
+          magnitude(to_db(lag_error) - to_db(lag_level)) < CLOSE_DB;
+    endfunction
+
+    // Peak, floor and the bins too close to the peak to tell apart. Where such a bin would
+    // give another outcome, the scan is too close to call.
+    local function void decide(longint cycle);
       scan_powers();
-      foreach (white[k]) white[k] = power[k] * whiten[k];
-      best_bin  = peak_of(power);
+      foreach (white[k]) white[k] = truncated(power[k] * whiten[k] / WHITEN_ONE);
+      best_bin = peak_of(power);
+      best_power = power[best_bin];
       floor_sum = 0.0;
       floor_count = 0;
       for (int k = 1; k < ACQ_BINS; k++) begin
@@ -370,22 +428,16 @@ package amq_tests_tone_pkg;
           floor_count++;
         end
       end
-      best_power = power[best_bin];
-      floor_limit = floor_sum * floor_ratio / real'(floor_count);
-      guard_error = magnitude(guard_sum) * real'(1 << guard_shift);
-      lag_error = magnitude(lag_sum) * real'(1 << guard_shift);
-      // Lower of the whitened bins two away from the peak, of those that exist
-      if (best_bin - 2 >= 1) far = white[best_bin-2];
-      if (best_bin + 2 < ACQ_BINS && (far < 0.0 || white[best_bin+2] < far))
-        far = white[best_bin+2];
-      expected = best_power > threshold && white[best_bin] > floor_limit &&
-          white[best_bin] > 4.0 * far && guard_error <= guard_level && lag_error <= lag_level;
-      unsure = magnitude(to_db(best_power) - to_db(threshold)) < CLOSE_DB ||
-          magnitude(to_db(white[best_bin]) - to_db(floor_limit)) < CLOSE_DB ||
-          magnitude(to_db(guard_error) - to_db(guard_level)) < CLOSE_DB ||
-          magnitude(to_db(lag_error) - to_db(lag_level)) < CLOSE_DB ||
-          magnitude(to_db(white[best_bin]) - to_db(4.0 * far)) < CLOSE_DB;
-      foreach (candidates[k]) candidates[k] = (k > 0 && power[k] * margin >= best_power);
+      outcome(best_bin, expected, unsure);
+      foreach (candidates[k]) begin
+        bit pass;
+        bit close;
+        candidates[k] = k > 0 && near(power[k], best_power);
+        if (candidates[k] && k != best_bin) begin
+          outcome(k, pass, close);
+          if (pass != expected) unsure = 1;
+        end
+      end
       decided_cycle = cycle;
       pending = 1;
       scans++;
