@@ -146,9 +146,8 @@ every register at X, finds every control output known after reset. `make pnr` to
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
 seed of their tests, but the corner cases of crossing tones, near-DC tones at
-the worst transformer corner, two tones present from link start on 100 m and
-a 3 dB far-end amplitude step on 100 m still cost suppression or decisions,
-as the list below says.
+the worst transformer corner and a 3 dB far-end amplitude step on 100 m still
+cost suppression or decisions, as the list below says.
 
 ## Known issues
 
@@ -161,9 +160,7 @@ test misses is named in its row.
 | --- | --- |
 | Crossing tones: `top/tone_cross_fast` (five seeds), `top/tone_cross_slow` (two), `top/tone_cross_still_up` (three), `top/tone_cross_still_down` (two), `top/tone_cross_wide` (two) | Interference corner case missed. Near the crossing window both tracking weights share both tones and the PLLs trade them, so outside the window a tone is suppressed by 12.0 to 19.7 dB (limit 25 dB), with decision errors on some seeds. The 5 kHz/ms and one-still crossings run on fewer than five seeds, because one such run takes 1 to 4 million symbols. |
 | Near-DC tones at the 200 kHz transformer corner: `top/tone_dc_500k_c200k_10m`, `_700k_c200k_10m`, `_1000k_c200k_10m`, `_500k_c200k_100m`, `_700k_c200k_100m`, `_1000k_c200k_100m` | Interference corner case missed. On 10 m the scan hands over other bins before bin 1 or the tone gets no cell within 40,000 symbols. On 100 m the tone reaches 25 dB and then drops to 18.3 and 23.8 dB during the long runs that follow, because the BLW gain converges slowly at the decimated strobe. On 100 m at 1.0 MHz, one simulator's random stream gives 818 decision errors during the runs. The six cases at the 100 kHz corner pass. Two of the 10 m cases pass in one simulator's random stream and fail in the other's. |
-| `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
-| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
-| `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
+| `top/tone_cable_swap` | On its committed seed the swap from 100 m to 10 m brings no retrain within 100,000 symbols. The scan agrees with the scan model on all 38 scans, and the 13 spurious bins that it hands to the free cell after the swap are each freed again. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and about 7,800 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | `top/loops_amplitude_step_10m_m3`, `_100m_m1p5` | A falling far-end amplitude step in TRACK (-3 dB on 10 m, -1.5 dB on 100 m) makes 382 and 72 decisions wrong. The outer decisions' errors pass A/4, so the BLW low-pass takes them as 0, which keeps wrong decisions under an uncancelled tone out of the predicted wander, until the level has followed the step. Rising steps of 1.5 and 3 dB on 10 m and of 1.5 dB on 100 m pass with no decision error. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
