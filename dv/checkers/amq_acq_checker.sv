@@ -10,6 +10,9 @@ module amq_acq_checker
     input freq_t             handover_freq,
     input logic  [CELLS-1:0] cell_free,
     input logic  [CELLS-1:0] cell_pullin,
+    input logic              blind,
+    input logic  [CELLS-1:0] cell_busy,
+    input logic  [CELLS-1:0] cell_track,
     input logic              run_active,
     input logic              acq_en,
     input logic              busy,
@@ -36,6 +39,10 @@ module amq_acq_checker
   a_paused_on_pullin :
   assert property (@(posedge clk) disable iff (!rst_n) (|cell_pullin) |-> !feed);
 
+  // In BLIND every pull-in pauses the scan, since it runs beside the path
+  a_paused_on_blind_pullin :
+  assert property (@(posedge clk) disable iff (!rst_n) blind && |(cell_busy & ~cell_track) |-> !feed);
+
   a_paused_on_run :
   assert property (@(posedge clk) disable iff (!rst_n) run_active |-> !feed);
 
@@ -56,6 +63,9 @@ bind amq_acq amq_acq_checker u_acq_checker (
     .handover_freq  (cells.handover_freq),
     .cell_free      (cells.cell_free),
     .cell_pullin    (ctrl.cell_pullin),
+    .blind          (ctrl.state == ST_BLIND),
+    .cell_busy      (regbus.tone_busy),
+    .cell_track     (regbus.tone_track),
     .run_active     (ctrl.run_active),
     .acq_en         (regbus.cfg.acq_en),
     .busy           (regbus.acq_busy),
