@@ -816,8 +816,9 @@ most ``RFI_FREEZE`` symbols of pull-in. After that the cell continues its
 pull-in until it settles or times out, and the equalizer adapts again. In
 BLIND a pull-in never freezes the equalizer, because the error of a preset
 that does not fit the cable yet shows spurious peaks that the scan hands over.
-The freeze flag is what the sequencer and the acquisition scan see as "a cell
-in pull-in".
+The freeze flag is what the sequencer sees as "a cell in pull-in". The
+acquisition scan sees it too, and in BLIND every pull-in (see Tone
+acquisition).
 
 Lock
 ~~~~
@@ -958,9 +959,13 @@ slicer input y(n) otherwise. Erased and guarded symbols enter as zero. A
 periodic Hann window (peak 1) precedes eight Goertzel lanes, each of which runs
 one bin k at k · 125 MHz / 128 for a dwell of 128 symbols, so eight dwells cover
 the 64 bins. Each group of eight bins is repeated for 2^``ACQ_CFG.AVERAGE``
-dwells and the powers are summed. The power p(k) of a bin is the mean over those
-dwells of \|sum of h(m) · x(m) · exp(-j2πkm/128)\|², in U16.8, so a tone of
-amplitude a at a bin centre gives 1024 · a².
+dwells. In each dwell the power of a bin, \|sum of h(m) · x(m) ·
+exp(-j2πkm/128)\|², is truncated to U16.8 and saturated. The power p(k) is the
+sum of these powers over the repeated dwells shifted right by
+``ACQ_CFG.AVERAGE``, so a tone of amplitude a at a bin centre gives 1024 · a².
+The window and the lanes round in fixed point, which moves p(k) from the value
+computed exactly on the same samples by less than two LSB or 0.1 dB, whichever
+is larger.
 
 Error from a misadjusted level or equalizer has the spectrum of the MLT-3
 symbols, which peaks near bin 16 at about 3 times its mean. Each power is
@@ -1011,8 +1016,11 @@ The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
 when either begins, so the DC of a long run is never taken for a tone in bin 1.
 The scan idles with its enables off while both cells are busy, while
-``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. A cell in pull-in
-counts here only while its pull-in freezes the equalizer (see Tone cells).
+``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a
+cell in pull-in counts here only while its pull-in freezes the equalizer (see
+Tone cells). In BLIND it counts for as long as it pulls in, because its
+estimate is kept out of v(n) until it tracks, and a scan would meanwhile find
+the same tone and hand it to the other cell.
 
 The reset values follow from these statistics. Before cancellation, the
 symbols that enter as y(n) add the data to the scan, whose whitened spectrum is

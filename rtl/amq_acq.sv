@@ -105,6 +105,7 @@ module amq_acq
   acq_state_e                     state_next;
   logic                           scan_allowed;
   logic                           pulling;
+  logic                           pulling_beside;
   logic                           start_scan;
   logic                           abort_scan;
   logic                           rest_clear;
@@ -155,7 +156,11 @@ module amq_acq
   // Scan permission
   assign scan_allowed = regbus.cfg.acq_en && !ctrl.init && (|cells.cell_free) &&
       ((ctrl.state == ST_BLIND) || (ctrl.state == ST_TRAIN) || (ctrl.state == ST_TRACK));
-  assign pulling = (|ctrl.cell_pullin) || ctrl.run_active;
+  // Pause also for a pull-in in BLIND, which runs beside the path without
+  // freezing the equalizer. Its tone stays in the error meanwhile, and a
+  // scan would hand the same tone to the other cell.
+  assign pulling_beside = (ctrl.state == ST_BLIND) && |(regbus.tone_busy & ~regbus.tone_track);
+  assign pulling = (|ctrl.cell_pullin) || pulling_beside || ctrl.run_active;
   assign rest_done = rest_count >= regbus.cfg.acq_rest;
 
   always_comb begin
@@ -267,9 +272,10 @@ module amq_acq
 
   // Scan the slicer error. Where |e| reaches a quarter level the decision may
   // be wrong and e folds a strong tone into harmonics, so the slicer input
-  // of that symbol is taken, which holds the tone unfolded.
-  assign error_wide = (EQ_W + 2)'(dec.error);
-  assign safe_limit = $signed((EQ_W + 2)'(dec.level >> 2));
+  // of that symbol is taken, which holds the tone unfolded. Compare 4 |e| with
+  // the level, because the level shifted right would lose the fraction of A/4.
+  assign error_wide = (EQ_W + 2)'(dec.error) <<< 2;
+  assign safe_limit = $signed((EQ_W + 2)'(dec.level));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
 
   always_ff @(posedge clk) begin

@@ -145,9 +145,9 @@ every register at X, finds every control output known after reset. `make pnr` to
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones, two tones present
-from link start on 100 m and a 3 dB far-end amplitude step on 100 m still cost
-suppression or decisions, as the list below says.
+seed of their tests, but the corner cases of crossing tones and a 3 dB
+far-end amplitude step on 100 m still cost suppression or decisions, as the
+list below says.
 
 ## Known issues
 
@@ -159,9 +159,7 @@ test misses is named in its row.
 | Item | Reason |
 | --- | --- |
 | Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (two seeds), `top/tone_cross_still_up_s2`, `_s3`, `top/tone_cross_still_down` (two seeds), `top/tone_cross_wide` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. |
-| `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
-| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB). No cell reports lock without a tone in any of them. |
-| `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
+| `top/tone_cable_swap` | On its committed seed the swap from 100 m to 10 m brings no retrain within 100,000 symbols. The scan agrees with the scan model on all 38 scans, and the 13 spurious bins that it hands to the free cell after the swap are each freed again. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
 | Power-up reset length in the testbench | The specification asks for a first reset of at least 128 cycles after power-up. The testbench's first reset lasts 80 cycles, which the timing checker and the proof accept, but it is shorter than the specification asks. |
