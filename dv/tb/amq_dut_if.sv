@@ -29,23 +29,30 @@ interface amq_dut_if (
   // their values of cycle i-1, and anything driven at edge i shows in cycle i.
   longint             cycle;
 
-  // First cycle after the latest reset
-  longint             reset_release;
+  // Shortest first reset after power-up, in cycles
+  localparam int POWER_UP_RESET_CYCLES = 128;
+
+  // First cycle after the latest reset, -1 before the first
+  //
+  // The initializer runs before any initial block, so a test started at time zero never
+  // sees the default of 0.
+  longint             reset_release = -1;
 
   // Hold reset from time zero until a test applies its own
-  initial begin
-    rst_n = 1'b0;
-    reset_release = -1;
-  end
+  initial rst_n = 1'b0;
 
   // Assert rst_n for exactly the given number of rising edges
   //
   // Called at edge e or in cycle e, the design sees rst_n low at edges e+1 to e+cycles, and
   // reset ends at edge e+cycles+1. The task returns at that edge, so an access started right
-  // away has its setup phase in the first cycle after reset.
+  // away has its setup phase in the first cycle after reset. The first reset after time zero
+  // lasts at least POWER_UP_RESET_CYCLES, because the PI code may jump to 0 in its first 64
+  // cycles and reset must outlast the jump by another 64.
   task automatic apply_reset(int cycles);
+    int length = cycles;
+    if (reset_release < 0 && length < POWER_UP_RESET_CYCLES) length = POWER_UP_RESET_CYCLES;
     rst_n <= 1'b0;
-    repeat (cycles) @(posedge clk);
+    repeat (length) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     reset_release = cycle;

@@ -6,77 +6,40 @@ module tb_reset_x;
 
   localparam int WATCH_CYCLES = 256;
 
-  logic                  clk;
-  logic                  rst_n;
-  logic [     ADC_W-1:0] adc_data;
-  logic [     PGA_W-1:0] pga_gain;
-  logic [      PI_W-1:0] pi_code;
-  logic                  dec_valid;
-  logic [           1:0] dec_symbol;
-  logic                  dec_bit;
-  logic                  lock;
-  logic [     MSE_W-1:0] mse;
-  logic [     NCO_W-1:0] tone0_freq;
-  logic                  tone0_lock;
-  logic [     NCO_W-1:0] tone1_freq;
-  logic                  tone1_lock;
-  logic                  irq;
-  logic [APB_ADDR_W-1:0] paddr;
-  logic                  psel;
-  logic                  penable;
-  logic                  pwrite;
-  logic [APB_DATA_W-1:0] pwdata;
-  logic [           3:0] pstrb;
-  logic [           2:0] pprot;
-  logic [APB_DATA_W-1:0] prdata;
-  logic                  pready;
-  logic                  pslverr;
-  int                    errors;
+  logic clk;
+  int   errors;
 
-  amq_eq u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .adc_data  (adc_data),
-      .pga_gain  (pga_gain),
-      .pi_code   (pi_code),
-      .dec_valid (dec_valid),
-      .dec_symbol(dec_symbol),
-      .dec_bit   (dec_bit),
-      .lock      (lock),
-      .mse       (mse),
-      .tone0_freq(tone0_freq),
-      .tone0_lock(tone0_lock),
-      .tone1_freq(tone1_freq),
-      .tone1_lock(tone1_lock),
-      .irq       (irq),
-      .paddr     (paddr),
-      .psel      (psel),
-      .penable   (penable),
-      .pwrite    (pwrite),
-      .pwdata    (pwdata),
-      .pstrb     (pstrb),
-      .pprot     (pprot),
-      .prdata    (prdata),
-      .pready    (pready),
-      .pslverr   (pslverr)
+  amq_dut_if dut_if (.clk(clk));
+  amq_apb_if apb_if (.clk(clk));
+
+  amq_harness u_harness (
+      .dut_if(dut_if),
+      .apb_if(apb_if)
   );
 
-  // Clock, 8 ns
+  // Clock, 8 ns, with the bundle's cycle number moved before each edge
   initial begin
     clk = 1'b0;
-    forever #4ns clk = ~clk;
+    dut_if.cycle = -1;
+    forever begin
+      #4ns;
+      dut_if.cycle = dut_if.cycle + 1;
+      clk = 1'b1;
+      #4ns;
+      clk = 1'b0;
+    end
   end
 
   // Check every control output for unknown bits
   function automatic void check_known(string phase, int cycle);
     string unknown = "";
-    if ($isunknown(pga_gain)) unknown = {unknown, " pga_gain"};
-    if ($isunknown(pi_code)) unknown = {unknown, " pi_code"};
-    if ($isunknown(dec_valid)) unknown = {unknown, " dec_valid"};
-    if ($isunknown(lock)) unknown = {unknown, " lock"};
-    if ($isunknown(irq)) unknown = {unknown, " irq"};
-    if ($isunknown(pready)) unknown = {unknown, " pready"};
-    if ($isunknown(pslverr)) unknown = {unknown, " pslverr"};
+    if ($isunknown(dut_if.pga_gain)) unknown = {unknown, " pga_gain"};
+    if ($isunknown(dut_if.pi_code)) unknown = {unknown, " pi_code"};
+    if ($isunknown(dut_if.dec_valid)) unknown = {unknown, " dec_valid"};
+    if ($isunknown(dut_if.lock)) unknown = {unknown, " lock"};
+    if ($isunknown(dut_if.irq)) unknown = {unknown, " irq"};
+    if ($isunknown(apb_if.pready)) unknown = {unknown, " pready"};
+    if ($isunknown(apb_if.pslverr)) unknown = {unknown, " pslverr"};
     if (unknown != "") begin
       errors++;
       if (errors <= 10) $display("ERROR %s cycle %0d: unknown%s", phase, cycle, unknown);
@@ -84,44 +47,35 @@ module tb_reset_x;
   endfunction
 
   initial begin
-    errors   = 0;
+    errors = 0;
 
-    // Start with the reset low and the APB port idle, registers left unknown
-    rst_n    = 1'b0;
-    adc_data = '0;
-    paddr    = '0;
-    psel     = 1'b0;
-    penable  = 1'b0;
-    pwrite   = 1'b0;
-    pwdata   = '0;
-    pstrb    = '0;
-    pprot    = '0;
-    $display("tb_reset_x: reset held for %0d cycles", RESET_MIN_CYCLES);
-    repeat (RESET_MIN_CYCLES) @(posedge clk);
+    // Start with the reset low from time zero and the APB port idle, registers left unknown
+    dut_if.adc_data = '0;
+    dut_if.apply_reset(RESET_MIN_CYCLES);
+    $display("tb_reset_x: reset held for %0d cycles", dut_if.reset_release);
 
-    // Release the reset and drive line samples
-    rst_n <= 1'b1;
+    // Drive line samples from the edge that ends reset
     for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
-      @(posedge clk);
-      adc_data <= ADC_W'($urandom_range(0, 255));
+      dut_if.adc_data <= ADC_W'($urandom_range(0, 255));
       #1ns;
       check_known("after reset", cycle);
       if (cycle == 0) begin
         $display("tb_reset_x: first cycle: pga_gain %0d, pi_code %0d, pready %b, lock %b",
-                 pga_gain, pi_code, pready, lock);
-        if (pga_gain !== PGA_W'(PGA_RESET)) begin
+                 dut_if.pga_gain, dut_if.pi_code, apb_if.pready, dut_if.lock);
+        if (dut_if.pga_gain !== PGA_W'(PGA_RESET)) begin
           errors++;
-          $display("ERROR pga_gain %0d, not its reset value %0d", pga_gain, PGA_RESET);
+          $display("ERROR pga_gain %0d, not its reset value %0d", dut_if.pga_gain, PGA_RESET);
         end
-        if (pi_code !== '0) begin
+        if (dut_if.pi_code !== '0) begin
           errors++;
-          $display("ERROR pi_code %0d, not 0", pi_code);
+          $display("ERROR pi_code %0d, not 0", dut_if.pi_code);
         end
-        if (pready !== 1'b1) begin
+        if (apb_if.pready !== 1'b1) begin
           errors++;
           $display("ERROR pready not high after reset");
         end
       end
+      @(posedge clk);
     end
     $display("tb_reset_x: %0d cycles watched after reset", WATCH_CYCLES);
 
