@@ -132,7 +132,8 @@ step "$gls" "$PNR_NETLIST_TEST" "$gls/$PNR_NETLIST_TEST.log" \
   dv/tests/amq_header_dpi.c --seed 1 $test_args
 step "$gls" reset_x "$gls/reset_x.log" \
   poppy sim --cache "$gls/cache_reset" --top tb_reset_x -nospecify \
-  $(grep -E 'amq_pkg\.sv' "$RTL_F") $cells "$PNR_NETLIST" dv/tb/tb_reset_x.sv --seed 1
+  $(grep -E 'amq_pkg\.sv' "$RTL_F") $cells "$PNR_NETLIST" \
+  $(grep -E 'amq_(plant_pkg|dut_if|apb_if|harness)\.sv' dv/tb/tb.f) dv/tb/tb_reset_x.sv --seed 1
 
 echo "total $(($(date +%s) - total_start))" > "$build/wall.txt"
 echo "pnr: all steps done in $(($(date +%s) - total_start)) s"
