@@ -81,16 +81,25 @@ run_one() {
 export -f run_one sources
 export build KNOWN
 
-# Build every suite in every simulator; a suite that does not build fails its tests
-grep -v -E '^\s*(#|$)' "$suites" | while read -r suite top lists list; do
+# Build one suite in one simulator; a suite that does not build fails its tests
+build_one() {
+  local sim=$1 suite=$2 top=$3 lists=$4
+  if "build_$sim" "$suite" "$top" "$lists"; then
+    echo "built: $sim $suite"
+  else
+    echo "build of $suite failed in $sim, see $build/${sim}_$suite.log"
+    tail -n 15 "$build/${sim}_$suite.log"
+  fi
+}
+
+# Build every suite in every simulator at once, because one Verilator build keeps few cores busy
+while read -r suite top lists list; do
   for sim in $sims; do
     echo "build: $sim $suite"
-    if ! "build_$sim" "$suite" "$top" "$lists"; then
-      echo "build of $suite failed in $sim, see $build/${sim}_$suite.log"
-      tail -n 15 "$build/${sim}_$suite.log"
-    fi
+    build_one "$sim" "$suite" "$top" "$lists" &
   done
-done
+done < <(grep -v -E '^\s*(#|$)' "$suites")
+wait
 
 # Run every test of every suite in every simulator, in parallel
 results="$build/results.txt"
@@ -113,7 +122,14 @@ while read -r suite top lists list; do
   done < <(cat ${list//,/ } | grep -v -E '^\s*(#|$)')
 done < <(grep -v -E '^\s*(#|$)' "$suites") > "$build/jobs.txt"
 expected=$(wc -l < "$build/jobs.txt")
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" | tee "$results"
+
+# Start the longest runs first, by cycle limit, and Verilator first on a tie, because it runs
+# the top level more slowly
+awk '{ limit = 0; for (i = 6; i <= NF; i++) if ($i ~ /^[+]MAX_CYCLES=/) limit = substr($i, 13)
+       print limit, ($1 == "verilator" ? 0 : 1), $0 }' "$build/jobs.txt" |
+  sort -s -k1,1nr -k2,2n | cut -d' ' -f3- > "$build/jobs_ordered.txt"
+echo "running $expected tests on $jobs jobs, longest first"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs_ordered.txt" | tee "$results"
 
 passed=$(grep -c '^PASS' "$results")
 failed=$(grep -c '^FAIL' "$results")
