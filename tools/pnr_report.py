@@ -7,25 +7,7 @@ import pathlib
 import re
 import sys
 
-NUMBER = r"-?[0-9]+(?:\.[0-9]+)?"
-STAMP = re.compile(r"^# generated-by: gatesyn ")
-
-
-class ReportError(Exception):
-    pass
-
-
-def read_lines(path):
-    if not path.is_file():
-        raise ReportError(f"{path}: report is missing")
-    lines = path.read_text().splitlines()
-    if not lines:
-        raise ReportError(f"{path}: report is empty")
-    return lines
-
-
-def unparsed(path, line):
-    raise ReportError(f"{path}: unparsed line '{line.strip()}'")
+from report_parse import NUMBER, ReportError, parse_results, read_lines, unparsed
 
 
 # Wall time and exit status of each step
@@ -40,37 +22,6 @@ def parse_steps(path, wanted):
         if name not in steps:
             raise ReportError(f"{path}: step {name} did not run")
     return steps
-
-
-# Cells and area of the unit netlist
-def parse_results(path):
-    patterns = {
-        "cells": re.compile(r"^cells ([0-9]+)$"),
-        "registers": re.compile(r"^registers ([0-9]+)$"),
-        "area": re.compile(rf"^area ({NUMBER})$"),
-        "worst_slack": re.compile(rf"^worst slack ({NUMBER}|none)$"),
-        "total_negative_slack": re.compile(rf"^total negative slack ({NUMBER})$"),
-        "cpu": re.compile(rf"^cpu ({NUMBER}) s$"),
-        "memory": re.compile(r"^peak memory ([0-9]+) MB$"),
-    }
-    lines = read_lines(path)
-    if not STAMP.match(lines[0]):
-        raise ReportError(f"{path}: first line is not the tool stamp")
-    results = {}
-    for line in lines[1:]:
-        if not line.strip() or line.startswith("slacks are by ideal clocks"):
-            continue
-        for key, pattern in patterns.items():
-            match = pattern.match(line)
-            if match:
-                results[key] = match.group(1)
-                break
-        else:
-            unparsed(path, line)
-    missing = [key for key in patterns if key not in results]
-    if missing:
-        raise ReportError(f"{path}: no figure for {', '.join(missing)}")
-    return results
 
 
 # Endpoint slacks of one corner and one check
