@@ -22,6 +22,11 @@ package amq_test_lib_pkg;
   localparam real TRANSFORMER_NOMINAL_HZ = 100.0e3;
   localparam real LEVEL_MANUAL = 0.5;
 
+  // Targets and limits of the specification
+  localparam int LOCK_TARGET = 250_000;
+  localparam int LIVE_TAPS_MAX = 9;
+  localparam int LONGEST_RUN = 1_024;
+
   // Run lengths in symbols
   localparam int RESET_CYCLES = 80;
   localparam int STATE_POLL = 128;
@@ -41,8 +46,14 @@ package amq_test_lib_pkg;
 
   localparam logic [31:0] CTRL_MANUAL = 32'h0000_0002;
   localparam logic [31:0] CTRL_FREEZE = 32'h0000_0004;
+  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
   localparam logic [31:0] CTRL_BLW_EN = 32'h0000_0040;
   localparam logic [31:0] CTRL_RESET_VALUE = 32'h0000_01F9;
+  localparam logic [31:0] CTRL_RESTART = 32'h0001_0000;
+  localparam int STATUS_RUN_FLAG = 10;
+  localparam logic [31:0] IRQ_LINK_EVENTS =
+      (32'd1 << IRQ_LOCK_GAINED) | (32'd1 << IRQ_LOCK_LOST) | (32'd1 << IRQ_SIGNAL_LOST) |
+      (32'd1 << IRQ_RETRAIN);
 
   // Run lengths of the monitor's records, in cycles
   localparam int RING_SIZE = 65_536;
@@ -592,6 +603,28 @@ package amq_test_lib_pkg;
     logic err;
     env.apb.write(address, data, 4'hF, err);
     if (err !== 1'b0) env.error($sformatf("write of 0x%08h to 0x%03h failed", data, address));
+  endtask
+
+  // Reset in mid-traffic and read CTRL in the first cycle after it
+  task automatic reset_and_read(amq_env env, int cycles);
+    logic [31:0] data;
+    logic err;
+    env.note($sformatf("reset for %0d cycles at pi_code %0d", cycles, env.dut.pi_code));
+    env.reset(cycles);
+    if (env.dut.pi_code !== '0)
+      env.error($sformatf("pi_code %0d at the end of reset", env.dut.pi_code));
+    env.apb.read(REG_CTRL, data, err);
+    env.note($sformatf(
+             "first read after reset: CTRL 0x%08h, error %0b, setup in cycle %0d, release %0d",
+             data,
+             err,
+             env.apb.setup_cycle,
+             env.dut.reset_release
+             ));
+    if (env.apb.setup_cycle != env.dut.reset_release)
+      env.error("read did not start in the first cycle after reset");
+    if (err !== 1'b0 || data !== CTRL_RESET_VALUE)
+      env.error($sformatf("CTRL read 0x%08h error %0b after reset", data, err));
   endtask
 
   function automatic logic [31:0] tap_word(int index, int value);

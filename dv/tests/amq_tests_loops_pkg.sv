@@ -15,9 +15,6 @@ package amq_tests_loops_pkg;
   import amq_scoreboard_pkg::*;
   import amq_test_lib_pkg::*;
 
-  // Targets and limits of the specification
-  localparam int LOCK_TARGET = 250_000;
-  localparam int LONGEST_RUN = 1_024;
   localparam real WORST_CORNER_HZ = 200.0e3;
 
   // Run lengths in symbols
@@ -89,13 +86,7 @@ package amq_tests_loops_pkg;
   // Tones keyed next to a live link: watched for twice the loss dwell, then checked clean
   localparam int LIVE_TONE_WATCH = 100_000;
 
-  localparam int STATUS_RUN_FLAG = 10;
   localparam int STATUS_BLW_FAST = 12;
-  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
-  localparam logic [31:0] CTRL_RESTART = 32'h0001_0000;
-  localparam logic [31:0] IRQ_LINK_EVENTS =
-      (32'd1 << IRQ_LOCK_GAINED) | (32'd1 << IRQ_LOCK_LOST) | (32'd1 << IRQ_SIGNAL_LOST) |
-      (32'd1 << IRQ_RETRAIN);
   localparam logic [EQ_TAPS-1:0] ALL_TAPS = '1;
 
   function automatic real port_db(amq_env env);
@@ -1332,7 +1323,6 @@ package amq_tests_loops_pkg;
       localparam real PPM = 200.0;
       amq_monitor watch = new(env);
       logic [31:0] data;
-      logic err;
       bit locked;
 
       env.note("reset in TRACK, 10m cable, +200 ppm");
@@ -1345,23 +1335,7 @@ package amq_tests_loops_pkg;
       end
 
       // Reset with traffic running; the plant checks every PI step
-      env.note($sformatf(
-               "reset for %0d cycles at pi_code %0d", RESET_MIN_CYCLES + 5, env.dut.pi_code));
-      env.reset(RESET_MIN_CYCLES + 5);
-      if (env.dut.pi_code !== '0)
-        env.error($sformatf("pi_code %0d at the end of reset", env.dut.pi_code));
-      env.apb.read(REG_CTRL, data, err);
-      env.note($sformatf(
-               "first read after reset: CTRL 0x%08h, error %0b, setup in cycle %0d, release %0d",
-               data,
-               err,
-               env.apb.setup_cycle,
-               env.dut.reset_release
-               ));
-      if (env.apb.setup_cycle != env.dut.reset_release)
-        env.error("read did not start in the first cycle after reset");
-      if (err !== 1'b0 || data !== CTRL_RESET_VALUE)
-        env.error($sformatf("CTRL read 0x%08h error %0b after reset", data, err));
+      reset_and_read(env, RESET_MIN_CYCLES + 5);
       read_ok(env, REG_IRQ_ENABLE, data);
       if (data !== '0) env.error($sformatf("IRQ_ENABLE 0x%03h after reset", data));
       if (watch.lock_now) env.error("lock high after reset");

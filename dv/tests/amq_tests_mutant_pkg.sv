@@ -27,7 +27,6 @@ package amq_tests_mutant_pkg;
   localparam int PI_WAIT = 20_000;
   localparam int RESET_WATCH = 80;
   localparam int TIMING_SETTLE = 16_384;
-  localparam int LONGEST_RUN = 1_024;
   localparam int RUN_TIMEOUT = 8_192;
   localparam int RUN_POLL = 8;
   localparam int RUN_GAP = 4_096;
@@ -35,12 +34,10 @@ package amq_tests_mutant_pkg;
   localparam int RUN_BETAS[7] = '{256, 384, 512, 640, 768, 896, 1023};
 
   // Register values
-  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
   localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
   localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
   localparam logic [31:0] TR_GAIN_RESET = 32'h1309_0E06;
   localparam int ACQ_BUSY_BIT = 16;
-  localparam int STATUS_RUN_FLAG = 10;
   localparam int SHORT_REST = 64;
 
   // Line offsets and levels, in line volts and full-scale units
@@ -89,7 +86,6 @@ package amq_tests_mutant_pkg;
   // Prune policy on 10m: at most 9 of the 26 taps stay live
   localparam int POLICY_TIMEOUT = 600_000;
   localparam int POLICY_POLL = 1_024;
-  localparam int LIVE_TAPS_MAX = 9;
 
   // Held registers seen to change where the specification holds them, by the bound probe
   int unsigned counter_changes;

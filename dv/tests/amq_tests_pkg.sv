@@ -90,8 +90,6 @@ package amq_tests_pkg;
     localparam int TRAFFIC_SYMBOLS = 20_000;
     amq_monitor monitor = new(env);
     amq_mmse_file solution;
-    logic [31:0] data;
-    logic err;
     bit ready;
     int code;
 
@@ -121,25 +119,7 @@ package amq_tests_pkg;
     // Reset with traffic running; the checker watches every PI step
     monitor.stop_all();
     monitor.model.reset_state();
-    env.note($sformatf("reset for %0d cycles at pi_code %0d", RESET_MIN_CYCLES + 5, env.dut.pi_code
-             ));
-    env.reset(RESET_MIN_CYCLES + 5);
-    if (env.dut.pi_code !== '0)
-      env.error($sformatf("pi_code %0d at the end of reset", env.dut.pi_code));
-
-    // Read in the first cycle after reset
-    env.apb.read(REG_CTRL, data, err);
-    env.note($sformatf(
-             "first read after reset: CTRL 0x%08h, error %0b, setup in cycle %0d, release %0d",
-             data,
-             err,
-             env.apb.setup_cycle,
-             env.dut.reset_release
-             ));
-    if (env.apb.setup_cycle != env.dut.reset_release)
-      env.error("read did not start in the first cycle after reset");
-    if (err !== 1'b0 || data !== CTRL_RESET_VALUE)
-      env.error($sformatf("CTRL read 0x%08h error %0b after reset", data, err));
+    reset_and_read(env, RESET_MIN_CYCLES + 5);
 
     // Link up again and check traffic
     monitor.feeding = 1;

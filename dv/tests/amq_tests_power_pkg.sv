@@ -25,7 +25,6 @@ package amq_tests_power_pkg;
   localparam longint IRQ_RING = 1024;
 
   // Power targets
-  localparam int LIVE_TAPS_MAX = 9;
   localparam longint UPDATE_SPACING = 16;
 
   // Power target runs: the policy with the reset values takes well under this from TRACK, and
@@ -59,7 +58,6 @@ package amq_tests_power_pkg;
   localparam logic [APB_ADDR_W-1:0] PRUNE_GUARD_ADDRESS = 12'h268;
   localparam logic [APB_ADDR_W-1:0] PRUNE_READAPT_ADDRESS = 12'h26C;
   localparam logic [APB_ADDR_W-1:0] PRUNE_SETTLE_ADDRESS = 12'h270;
-  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
   localparam logic [EQ_TAPS-1:0] ALL_LIVE = '1;
 
   // Shortened policy for the window tests, and a threshold that suits the gain code at which
@@ -71,7 +69,6 @@ package amq_tests_power_pkg;
   localparam real BIN_HZ = 125.0e6 / 128.0;
   localparam real TONE_AMPLITUDE = 0.25;
 
-  localparam logic [31:0] CTRL_RESTART = 32'h0001_0000;
   localparam logic [31:0] CLASS_FORCED_0 = 32'h010C_0A08;
   localparam logic [31:0] IRQ_ALL = 32'h0000_03FF;
   localparam logic [31:0] GUARD_NONE = 32'h0001_0000;
@@ -2111,47 +2108,24 @@ package amq_tests_power_pkg;
 
     // Write a few thresholds with legal values
     static task random_thresholds(amq_env env, amq_reg_model regs, amq_rng rng);
+      localparam logic [APB_ADDR_W-1:0] ADDRESSES[8] = '{
+          REG_MSE_ALARM,
+          REG_MSE_LOCK,
+          REG_PRUNE_THR,
+          REG_DECIM,
+          REG_RFI_DET_THR,
+          REG_ACQ_REST,
+          REG_ERASE_ABS,
+          REG_TR_LIMIT
+      };
+      localparam int LOWEST[8] = '{8250, 2000, 16, 8, 24, 512, 400, 8};
+      localparam int HIGHEST[8] = '{12000, 2621, 64, 32, 48, 2048, 800, 32};
       logic [31:0] data;
       for (int i = 0; i < 4; i++) begin
-        logic [APB_ADDR_W-1:0] address;
-        int value;
         int choice = rng.range(0, 7);
-        case (choice)
-          0: begin
-            address = REG_MSE_ALARM;
-            value   = rng.range(8250, 12000);
-          end
-          1: begin
-            address = REG_MSE_LOCK;
-            value   = rng.range(2000, 2621);
-          end
-          2: begin
-            address = REG_PRUNE_THR;
-            value   = rng.range(16, 64);
-          end
-          3: begin
-            address = REG_DECIM;
-            value   = rng.range(8, 32);
-          end
-          4: begin
-            address = REG_RFI_DET_THR;
-            value   = rng.range(24, 48);
-          end
-          5: begin
-            address = REG_ACQ_REST;
-            value   = rng.range(512, 2048);
-          end
-          6: begin
-            address = REG_ERASE_ABS;
-            value   = rng.range(400, 800);
-          end
-          default: begin
-            address = REG_TR_LIMIT;
-            value   = rng.range(8, 32);
-          end
-        endcase
-        model_write(env, regs, address, value, 4'hF);
-        model_read(env, regs, address, 1, data);
+        int value = rng.range(LOWEST[choice], HIGHEST[choice]);
+        model_write(env, regs, ADDRESSES[choice], value, 4'hF);
+        model_read(env, regs, ADDRESSES[choice], 1, data);
       end
     endtask
 

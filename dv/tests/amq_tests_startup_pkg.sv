@@ -20,7 +20,6 @@ package amq_tests_startup_pkg;
   localparam real SIGMA_BOUND = 0.0155;
 
   // Targets
-  localparam int LOCK_TARGET = 250_000;
   localparam real ACCURACY_MARGIN_DB = 1.0;
   localparam int SER_SYMBOLS = 2_000_000;
   localparam longint SER_ERRORS_ALLOWED = 19;
@@ -53,9 +52,6 @@ package amq_tests_startup_pkg;
   localparam longint ALARM_SLACK = 4;
 
   localparam int STATUS_SIGNAL_DETECT = 5;
-  localparam logic [31:0] IRQ_LINK_EVENTS =
-      (32'd1 << IRQ_LOCK_GAINED) | (32'd1 << IRQ_LOCK_LOST) | (32'd1 << IRQ_SIGNAL_LOST) |
-      (32'd1 << IRQ_RETRAIN);
 
   // Far-end line of one run
   typedef struct {

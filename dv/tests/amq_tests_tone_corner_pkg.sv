@@ -502,38 +502,7 @@ package amq_tests_tone_corner_pkg;
       expect_link_held();
     endtask
 
-    // Startup and targets
-
-    // Link start with one or two tones on from the first sample
-    task from_start_case(string cable_length, int count);
-      real hz[2] = '{17.3e6, 9.3e6};
-      real drift[2] = '{DRIFT_SPEC, -DRIFT_SPEC};
-      if (!prepare(cable_length, 0.0)) return;
-      for (int k = 0; k < count; k++) begin
-        void'(meter.add(amplitude, hz[k], drift[k], 0.0, 1.0e30));
-        env.note($sformatf("tone keyed from the start: %.1f MHz, amplitude %.4f", hz[k] / 1.0e6,
-                           amplitude));
-      end
-      onset = 0;
-      link_up();
-      if (track_cycle < 0) return;
-      env.note($sformatf(
-               "startup with %0d tones: %0d symbols from signal detect to TRACK",
-               count,
-               track_cycle - detect_cycle
-               ));
-      if (track_cycle - detect_cycle > longint'(STARTUP_BUDGET))
-        env.error($sformatf(
-                  "TRACK %0d symbols after signal detect, budget %0d",
-                  track_cycle - detect_cycle,
-                  STARTUP_BUDGET
-                  ));
-      measure();
-      measure();
-      foreach (meter.tracks[k]) expect_suppression(k, SUPPRESSION_DB, "after startup");
-      expect_link_held();
-      expect_clean_after();
-    endtask
+    // Targets
 
     // Interference target with the far end offset or a tone at a quarter of the symbol rate
     task target_case(string cable_length, real offset_ppm, real first_hz, real second_hz);

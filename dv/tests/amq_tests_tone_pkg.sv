@@ -1321,16 +1321,22 @@ package amq_tests_tone_pkg;
       expect_link_held();
     endtask
 
-    // Radio keyed before the link starts
-    task from_start();
-      if (!prepare("100m", 0.0)) return;
-      void'(meter.add(amplitude, 17.3e6, DRIFT_SPEC, 0.0, 1.0e30));
+    // Link start with one or two tones on from the first sample
+    task from_start_case(string cable_length, int count);
+      real hz[2] = '{17.3e6, 9.3e6};
+      real drift[2] = '{DRIFT_SPEC, -DRIFT_SPEC};
+      if (!prepare(cable_length, 0.0)) return;
+      for (int k = 0; k < count; k++) begin
+        void'(meter.add(amplitude, hz[k], drift[k], 0.0, 1.0e30));
+        env.note($sformatf("tone keyed from the start: %.1f MHz, amplitude %.4f", hz[k] / 1.0e6,
+                           amplitude));
+      end
       onset = 0;
-      env.note($sformatf("tone keyed from the start: 17.3 MHz, amplitude %.4f", amplitude));
       link_up();
       if (track_cycle < 0) return;
       env.note($sformatf(
-               "startup with the tone: %0d symbols from signal detect to TRACK",
+               "startup with %0d tones: %0d symbols from signal detect to TRACK",
+               count,
                track_cycle - detect_cycle
                ));
       if (track_cycle - detect_cycle > longint'(STARTUP_BUDGET))
@@ -1341,7 +1347,7 @@ package amq_tests_tone_pkg;
                   ));
       measure();
       measure();
-      expect_suppression(0, SUPPRESSION_DB, "after startup");
+      foreach (meter.tracks[k]) expect_suppression(k, SUPPRESSION_DB, "after startup");
       expect_link_held();
       expect_clean_after();
     endtask
@@ -1716,7 +1722,7 @@ package amq_tests_tone_pkg;
         "tone_close": close_tones();
         "tone_half_bin_m200": half_bin(-200.0);
         "tone_half_bin_p200": half_bin(200.0);
-        "tone_from_start": from_start();
+        "tone_from_start": from_start_case("100m", 1);
         "tone_removed": removed();
         "tone_am_bursts": am_bursts();
         "tone_cable_swap": cable_swap();
