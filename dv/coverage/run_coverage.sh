@@ -54,10 +54,17 @@ run_one() {
 export -f run_one
 export build
 
-# Build every suite
+# Build every suite at once, because one build keeps few cores busy
+rm -f "$build"/obj_*/built
+while read -r suite top lists list; do
+  { build_suite "$suite" "$top" "$lists" && touch "$build/obj_$suite/built"; } &
+done < <(grep -v -E '^\s*(#|$)' "$suites")
+wait
+
+# Keep the suites that built
 built=""
 while read -r suite top lists list; do
-  if build_suite "$suite" "$top" "$lists"; then
+  if [ -f "$build/obj_$suite/built" ]; then
     built="$built $suite"
   else
     echo "build of $suite failed, see $build/logs/build_$suite.log"
@@ -83,9 +90,11 @@ while read -r suite top lists list; do
   done < <(cat ${list//,/ } | grep -v -E '^\s*(#|$)')
 done < <(grep -v -E '^\s*(#|$)' "$suites") > "$build/jobs.txt"
 
-# Run them in parallel
-echo "running $(wc -l < "$build/jobs.txt") tests on $jobs jobs"
-xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs.txt" | tee "$build/runs.txt"
+# Run them in parallel, the longest cycle limits first
+awk '{ limit = 0; for (i = 3; i <= NF; i++) if ($i ~ /^[+]MAX_CYCLES=/) limit = substr($i, 13)
+       print limit, $0 }' "$build/jobs.txt" | sort -s -k1,1nr | cut -d' ' -f2- > "$build/jobs_ordered.txt"
+echo "running $(wc -l < "$build/jobs.txt") tests on $jobs jobs, longest first"
+xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$build/jobs_ordered.txt" | tee "$build/runs.txt"
 
 # Merge the counts and report on the RTL
 shopt -s nullglob
