@@ -34,9 +34,12 @@ clean:
 	rm -rf $(BUILD)
 
 # Line and branch coverage of the RTL over every suite, with the cover points
-.PHONY: coverage formal
+.PHONY: coverage coverage-build formal
 coverage:
 	@bash dv/coverage/run_coverage.sh $(SUITES) $(BUILD)/coverage
+
+coverage-build:
+	@COVERAGE_BUILD_ONLY=1 bash dv/coverage/run_coverage.sh $(SUITES) $(BUILD)/coverage
 
 # Formal proofs of the sequencer, FFE, timing recovery and tone cell
 formal:

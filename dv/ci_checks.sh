@@ -22,6 +22,11 @@ check elab
 check gen-check
 check formal
 
+# Build the coverage models beside the test suite, because their compile keeps few cores
+# busy. The coverage check builds again, so a failed build here still fails it.
+make --no-print-directory coverage-build > build/coverage_build.log 2>&1 &
+coverage_build=$!
+
 # The test target prints its own count, which joins the total
 echo "== test"
 make --no-print-directory test | tee build/test_summary.txt
@@ -34,6 +39,7 @@ else
   failed=$((failed + 1))
 fi
 
+wait "$coverage_build"
 check coverage
 check mutants
 

@@ -2,6 +2,7 @@
 # Line and branch coverage of the RTL over the test suites
 #
 # usage: run_coverage.sh [SUITES] [BUILD_DIR]
+# With COVERAGE_BUILD_ONLY=1 it only builds, and a later run finds the models up to date.
 set -u
 suites=${1:-dv/tests/suites.txt}
 build=${2:-build/coverage}
@@ -72,6 +73,11 @@ while read -r suite top lists list; do
     status=1
   fi
 done < <(grep -v -E '^\s*(#|$)' "$suites")
+
+if [ -n "${COVERAGE_BUILD_ONLY:-}" ]; then
+  echo "coverage: built$built"
+  exit $status
+fi
 
 # List the tests of the built suites
 while read -r suite top lists list; do

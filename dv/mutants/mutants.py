@@ -581,7 +581,8 @@ def run(args):
     for name, suite in known.items():
         suite["name"] = name
     work = ROOT / args.build / "mutants"
-    jobs = max(1, (os.cpu_count() or 2) // args.parallel)
+    cores = int(os.environ.get("JOBS") or 0) or os.cpu_count() or 2
+    jobs = max(1, cores // args.parallel)
     print(f"mutants: {len(rows)} rows, {args.parallel} at a time, {SIMULATOR}")
 
     # Sort out the rows that cannot run yet
@@ -608,7 +609,7 @@ def run(args):
     for suite_name in sorted({row["test"].split("/")[0] for row in runnable}):
         names = sorted({row["test"].split("/")[1] for row in runnable
                         if row["test"].startswith(suite_name + "/")})
-        results = run_tests(folder, known[suite_name], names, os.cpu_count() or 2, args.timeout)
+        results = run_tests(folder, known[suite_name], names, cores, args.timeout)
         for name in names:
             verdict, detail = results[name]
             baseline[f"{suite_name}/{name}"] = verdict == "survived"
