@@ -567,7 +567,6 @@ package amq_tests_startup_pkg;
       summary(env, line, result);
     endtask
 
-    // Class that a preset load takes at a gain code, with the reset boundaries
     // Forced MSE alarm: lock lost, RETRAIN raised, TRACK again
     //
     // A lowered MSE_ALARM holds from the cycle after the write's access phase, so the retrain
