@@ -1335,8 +1335,9 @@ package amq_tests_tone_pkg;
       link_up();
       if (track_cycle < 0) return;
       env.note($sformatf(
-               "startup with %0d tones: %0d symbols from signal detect to TRACK",
+               "startup with %0d %s: %0d symbols from signal detect to TRACK",
                count,
+               count == 1 ? "tone" : "tones",
                track_cycle - detect_cycle
                ));
       if (track_cycle - detect_cycle > longint'(STARTUP_BUDGET))
