@@ -412,6 +412,8 @@ package amq_tests_mutant_pkg;
       longint rise_cycle = -1;
       longint rise_pi = 0;
       longint start = env.cycle();
+      bit armed = 0;
+      bit stale = 0;
 
       ramp = 0.0;
       env.plant.tx.inject_run(at_symbol, LONGEST_RUN, level);
@@ -422,9 +424,15 @@ package amq_tests_mutant_pkg;
         write_ok(env, REG_TAP_WRITE, tap_word(TAP_BETA, run_beta));
       end
 
+      // Take the first report that rises after the flag has been seen low. Beyond the timing
+      // range the sliding phase can raise a report of its own between runs, and one still held
+      // when the run starts belongs to no run.
       while (env.cycle() - start < longint'(RUN_TIMEOUT)) begin
         read_ok(env, REG_STATUS, status);
-        if (status[STATUS_RUN_FLAG] && rise_cycle < 0) begin
+        if (status[STATUS_RUN_FLAG] && !armed) begin
+          if (!stale) env.note("a report is in progress as the run starts, waiting for it to end");
+          stale = 1;
+        end else if (status[STATUS_RUN_FLAG] && rise_cycle < 0) begin
           rise_cycle = env.cycle();
           rise_pi = monitor.pi_net;
           if (run_beta != beta) write_ok(env, REG_TAP_WRITE, tap_word(TAP_BETA, beta));
@@ -441,6 +449,7 @@ package amq_tests_mutant_pkg;
           env.wait_cycles(RUN_GAP);
           return;
         end
+        if (!status[STATUS_RUN_FLAG]) armed = 1;
         env.wait_cycles(RUN_POLL);
       end
       env.error($sformatf(
