@@ -97,7 +97,7 @@ reset configuration, pruning and decimation included.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.85 dB against a bound of -23.98 dB (0.13 dB over) with every tap live; -23.84 dB against -23.94 dB (0.10 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 31.9 to 42.7 dB for each tone on 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 30.3 to 41.7 dB for each tone on 15 of 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. `top/tone_target_100m_p200` misses the target (see the known issues) | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
 | 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
@@ -144,10 +144,11 @@ every register at X, finds every control output known after reset. `make pnr` to
 ## Release
 
 This version is not release 1.0. Every feature of the requirements is built,
-and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones, near-DC tones at
-the worst transformer corner, two tones present from link start on 100 m and
-a 3 dB far-end amplitude step on 100 m still cost suppression or decisions,
+and the accuracy, SER, startup and power targets hold on every seed of their
+tests. The interference target holds on 15 of its 16 runs, and acquisition at
++200 ppm on 100 m misses it. The corner cases of crossing tones, near-DC tones
+at the worst transformer corner, two tones present from link start on 100 m
+and a 3 dB far-end amplitude step on 100 m still cost suppression or decisions,
 as the list below says.
 
 ## Known issues
@@ -161,9 +162,8 @@ test misses is named in its row.
 | --- | --- |
 | Crossing tones: `top/tone_cross_fast` (five seeds), `top/tone_cross_slow` (two), `top/tone_cross_still_up` (three), `top/tone_cross_still_down` (two), `top/tone_cross_wide` (two) | Interference corner case missed. Near the crossing window both tracking weights share both tones and the PLLs trade them, so outside the window a tone is suppressed by 12.0 to 19.7 dB (limit 25 dB), with decision errors on some seeds. The 5 kHz/ms and one-still crossings run on fewer than five seeds, because one such run takes 1 to 4 million symbols. |
 | Near-DC tones at the 200 kHz transformer corner: `top/tone_dc_500k_c200k_10m`, `_700k_c200k_10m`, `_1000k_c200k_10m`, `_500k_c200k_100m`, `_700k_c200k_100m`, `_1000k_c200k_100m` | Interference corner case missed. On 10 m the scan hands over other bins before bin 1 or the tone gets no cell within 40,000 symbols. On 100 m the tone reaches 25 dB and then drops to 18.3 and 23.8 dB during the long runs that follow, because the BLW gain converges slowly at the decimated strobe. On 100 m at 1.0 MHz, one simulator's random stream gives 818 decision errors during the runs. The six cases at the 100 kHz corner pass. Two of the 10 m cases pass in one simulator's random stream and fail in the other's. |
-| `top/tone_start_100m_two_s2`, `_s3`, `_s5` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on three of five seeds. Not diagnosed yet. One tone from link start, and two tones on 10 m, pass on every seed. |
-| `top/tone_am_bursts_s3`, `_s5`, `top/tone_empty_handover_s2` to `_s5`, `top/tone_target_10m_m200`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans (a handover the model expects 1.8 to 3.2 dB over both thresholds is not made, or bins under a threshold in the model are handed over, such as bin 45 in `top/tone_target_10m_m200`, whose tones still reach 42.2 and 40.7 dB), and a forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
-| `top/tone_cable_swap` | On its committed seed the scan hands over a bin other than the scan model's peak while an uncancelled tone spreads the error, and the swap brings no retrain within 100,000 symbols. Six of eight other seeds pass. |
+| `top/tone_start_100m_two` | Two tones present from link start on 100 m: no TRACK within 300,000 symbols of reset on one of five seeds. Not diagnosed yet. Which seeds fail moves with the start timing, and since the first reset lasts the power-up minimum of 128 cycles, the first seed fails and the other four pass. One tone from link start, and two tones on 10 m, pass on every seed. |
+| `top/tone_target_100m_p200`, `top/tone_empty_handover` to `_s4`, `top/tone_duplicate_s2` | The acquisition scan and the test's scan model disagree on borderline scans, and which seeds land on the border moves with the start timing. In `top/tone_target_100m_p200` the first scan after keying makes no handover where the model puts the peak 2.3 dB over both thresholds, the later scans hand over bins 9 and 13, and the 20.0 MHz tone gets no cell within 40,000 symbols, which misses the interference target (0.0 and 16.6 dB). With `ACQ_DET_THR` at 0 the scan hands over bins that the model puts 3.4 to 6.9 dB under a threshold. A forced duplicate is not cleared within 38,912 symbols on one seed. No cell reports lock without a tone in any of them. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and about 7,800 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | `top/loops_amplitude_step_10m_m3`, `_100m_m1p5` | A falling far-end amplitude step in TRACK (-3 dB on 10 m, -1.5 dB on 100 m) makes 382 and 72 decisions wrong. The outer decisions' errors pass A/4, so the BLW low-pass takes them as 0, which keeps wrong decisions under an uncancelled tone out of the predicted wander, until the level has followed the step. Rising steps of 1.5 and 3 dB on 10 m and of 1.5 dB on 100 m pass with no decision error. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
