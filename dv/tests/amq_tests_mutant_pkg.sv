@@ -810,6 +810,7 @@ package amq_tests_mutant_pkg;
       "tr_integral_clip": amq_mutant_tests::tr_integral_clip(env);
       "tr_freq_bound": amq_mutant_tests::tr_freq_bound(env);
       "nyquist_tone": amq_mutant_tests::nyquist_tone(env);
+      "nyquist_tone_s2": amq_mutant_tests::nyquist_tone(env);
       "settle_dwell_raise": amq_mutant_tests::settle_dwell_raise(env);
       "free_cell_hold": amq_mutant_tests::free_cell_hold(env);
       "agc_step_spacing": amq_mutant_tests::agc_step_spacing(env);
