@@ -56,7 +56,7 @@ The specification of the ports, registers, formats and latency is
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-`make ci` took 34 minutes on 8 cores while a `make pnr` run shared them.
+The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `make ci` took 55 minutes with `JOBS=4` on 8 cores that other runs kept at a load average of about 30, so it was not timed on an idle machine.
 
 ## Features
 
@@ -103,7 +103,7 @@ reset configuration, pruning and decimation included.
 | 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
 | Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +550.8 ps (WC) and worst hold slack +12.7 ps (BC) per unit, +2,437.2 ps and +12.7 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | 98.5 % of lines (2,012 of 2,043), 96.7 % of branches (1,049 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
+| 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell: all proved | `make formal` |
 
