@@ -27,7 +27,6 @@ package amq_tests_mutant_pkg;
   localparam int PI_WAIT = 20_000;
   localparam int RESET_WATCH = 80;
   localparam int TIMING_SETTLE = 16_384;
-  localparam int LONGEST_RUN = 1_024;
   localparam int RUN_TIMEOUT = 8_192;
   localparam int RUN_POLL = 8;
   localparam int RUN_GAP = 4_096;
@@ -35,12 +34,10 @@ package amq_tests_mutant_pkg;
   localparam int RUN_BETAS[7] = '{256, 384, 512, 640, 768, 896, 1023};
 
   // Register values
-  localparam logic [31:0] CTRL_ACQ_EN = 32'h0000_0008;
   localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
   localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
   localparam logic [31:0] TR_GAIN_RESET = 32'h1309_0E06;
   localparam int ACQ_BUSY_BIT = 16;
-  localparam int STATUS_RUN_FLAG = 10;
   localparam int SHORT_REST = 64;
 
   // Line offsets and levels, in line volts and full-scale units
@@ -89,7 +86,6 @@ package amq_tests_mutant_pkg;
   // Prune policy on 10m: at most 9 of the 26 taps stay live
   localparam int POLICY_TIMEOUT = 600_000;
   localparam int POLICY_POLL = 1_024;
-  localparam int LIVE_TAPS_MAX = 9;
 
   // Held registers seen to change where the specification holds them, by the bound probe
   int unsigned counter_changes;
@@ -416,6 +412,8 @@ package amq_tests_mutant_pkg;
       longint rise_cycle = -1;
       longint rise_pi = 0;
       longint start = env.cycle();
+      bit armed = 0;
+      bit stale = 0;
 
       ramp = 0.0;
       env.plant.tx.inject_run(at_symbol, LONGEST_RUN, level);
@@ -426,9 +424,15 @@ package amq_tests_mutant_pkg;
         write_ok(env, REG_TAP_WRITE, tap_word(TAP_BETA, run_beta));
       end
 
+      // Take the first report that rises after the flag has been seen low. Beyond the timing
+      // range the sliding phase can raise a report of its own between runs, and one still held
+      // when the run starts belongs to no run.
       while (env.cycle() - start < longint'(RUN_TIMEOUT)) begin
         read_ok(env, REG_STATUS, status);
-        if (status[STATUS_RUN_FLAG] && rise_cycle < 0) begin
+        if (status[STATUS_RUN_FLAG] && !armed) begin
+          if (!stale) env.note("a report is in progress as the run starts, waiting for it to end");
+          stale = 1;
+        end else if (status[STATUS_RUN_FLAG] && rise_cycle < 0) begin
           rise_cycle = env.cycle();
           rise_pi = monitor.pi_net;
           if (run_beta != beta) write_ok(env, REG_TAP_WRITE, tap_word(TAP_BETA, beta));
@@ -445,6 +449,7 @@ package amq_tests_mutant_pkg;
           env.wait_cycles(RUN_GAP);
           return;
         end
+        if (!status[STATUS_RUN_FLAG]) armed = 1;
         env.wait_cycles(RUN_POLL);
       end
       env.error($sformatf(
@@ -805,6 +810,7 @@ package amq_tests_mutant_pkg;
       "tr_integral_clip": amq_mutant_tests::tr_integral_clip(env);
       "tr_freq_bound": amq_mutant_tests::tr_freq_bound(env);
       "nyquist_tone": amq_mutant_tests::nyquist_tone(env);
+      "nyquist_tone_s2": amq_mutant_tests::nyquist_tone(env);
       "settle_dwell_raise": amq_mutant_tests::settle_dwell_raise(env);
       "free_cell_hold": amq_mutant_tests::free_cell_hold(env);
       "agc_step_spacing": amq_mutant_tests::agc_step_spacing(env);
