@@ -268,10 +268,7 @@ module amq_rfi_cell
   assign crossing = pair_near && !pair_merged && tracking && !flush;
 
   always_comb begin
-    if (crossing) begin
-      kp_shift = cfg.pll_kp_cross;
-      ki_shift = cfg.pll_ki_cross;
-    end else if (detector_track) begin
+    if (detector_track) begin
       kp_shift = cfg.pll_kp_track;
       ki_shift = cfg.pll_ki_track;
     end else begin
@@ -287,21 +284,23 @@ module amq_rfi_cell
       .DETECTOR_W   (DETECTOR_W),
       .DETECTOR_FRAC(DETECTOR_FRAC)
   ) u_nco (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .run        (running),
-      .load       (state == CELL_FREE && take_handover),
-      .load_freq  (handover_freq),
-      .correct    (detector_valid && running && !flush && !paused),
-      .detector   (detector),
-      .kp_shift   (kp_shift),
-      .ki_shift   (ki_shift),
-      .learn      (detector_track && tracking && (crossing || !pair_near)),
-      .crossing   (crossing),
-      .drift_shift(cfg.rfi_drift_shift),
-      .phase_out  (phase),
-      .freq_word  (freq_word),
-      .clip       (nco_clip)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .run           (running),
+      .load          (state == CELL_FREE && take_handover),
+      .load_freq     (handover_freq),
+      .correct       (detector_valid && running && !flush && !paused),
+      .detector      (detector),
+      .kp_shift      (kp_shift),
+      .ki_shift      (ki_shift),
+      .kp_shift_cross(cfg.pll_kp_cross),
+      .ki_shift_cross(cfg.pll_ki_cross),
+      .learn         (detector_track && tracking && (crossing || !pair_near)),
+      .crossing      (crossing),
+      .drift_shift   (cfg.rfi_drift_shift),
+      .phase_out     (phase),
+      .freq_word     (freq_word),
+      .clip          (nco_clip)
   );
 
   // Cosine and sine, two stages ahead of the estimate
