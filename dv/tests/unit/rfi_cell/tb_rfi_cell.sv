@@ -106,6 +106,58 @@ module tb;
   int clip_count;
   int failures;
 
+  // Detector scoreboard
+  localparam int GRADIENT_FRAC = 14;
+  localparam int RAW_FRAC = WEIGHT_FRAC + GRADIENT_FRAC;
+  localparam int POWER_FRAC = 12;
+  localparam int DETECTOR_FRAC = 20;
+  localparam longint DETECTOR_TOP = 2 ** 28 - 1;
+  localparam longint DETECTOR_BOTTOM = -(2 ** 28);
+  bit check_detector;
+  bit detector_due;
+  longint detector_expected;
+  int detector_checks;
+  int detector_mismatches;
+  int detector_at_top;
+  int detector_at_bottom;
+  int detector_unflagged;
+
+  // Check each normalized detector against max(|w|^2, 2^-8) rounded down to a power of two.
+  // The detector register and the clip port are sampled before the edge, so the value
+  // predicted at one edge is compared at the next.
+  always @(posedge clk) begin
+    longint raw;
+    longint power_code;
+    int exponent;
+    if (check_detector && detector_due) begin
+      detector_checks++;
+      if (longint'(dut.detector) != detector_expected) begin
+        detector_mismatches++;
+        if (detector_mismatches <= 5)
+          $display("  detector %0d where %0d is expected", longint'(dut.detector),
+                   detector_expected);
+      end
+    end
+    detector_due = check_detector && dut.detector_raw_valid && dut.running;
+    if (detector_due) begin
+      raw = longint'(dut.detector_raw);
+      power_code = longint'(dut.power);
+      if (power_code < 2 ** (POWER_FRAC - 8)) power_code = 2 ** (POWER_FRAC - 8);
+      exponent = 0;
+      while (2 ** (exponent + 1) <= power_code) exponent++;
+      detector_expected = (raw <<< (DETECTOR_FRAC + POWER_FRAC - RAW_FRAC)) >>> exponent;
+      if (detector_expected > DETECTOR_TOP) begin
+        detector_expected = DETECTOR_TOP;
+        detector_at_top++;
+        if (!clip) detector_unflagged++;
+      end else if (detector_expected < DETECTOR_BOTTOM) begin
+        detector_expected = DETECTOR_BOTTOM;
+        detector_at_bottom++;
+        if (!clip) detector_unflagged++;
+      end
+    end
+  end
+
   // Test configuration of the tone fields
   function automatic cfg_t tone_config();
     cfg_t value = CFG_RESET;
@@ -629,6 +681,37 @@ module tb;
     expect_true(locked_at > 0, "weak tone locks within 40000 symbols");
   endtask
 
+  // Detector bounds on a strong tone whose pull-in a run interrupts
+  //
+  // A tone of amplitude 3.5 with the detection threshold at its maximum keeps the cell in
+  // pull-in with a large weight. Each run stops the pull-in, and the run's first detector
+  // is normalized by the power the pause has cleared, which takes it past both bounds.
+  task automatic test_detector_bound();
+    start_test(3.5, 9.0 * BIN, 0.0, 0.02);
+    cfg.rfi_det_thr = '1;
+    cfg.rfi_pullin_timeout = '1;
+    detector_checks = 0;
+    detector_mismatches = 0;
+    detector_at_top = 0;
+    detector_at_bottom = 0;
+    detector_unflagged = 0;
+    check_detector = 1'b1;
+    give_bin(9);
+    for (int k = 0; k < 400; k++) begin
+      run($urandom_range(350, 250));
+      run_active = 1'b1;
+      run(4);
+      run_active = 1'b0;
+    end
+    check_detector = 1'b0;
+    $display("  %0d detectors checked, %0d at the upper bound, %0d at the lower, %0d mismatches",
+             detector_checks, detector_at_top, detector_at_bottom, detector_mismatches);
+    expect_true(busy && !track, "cell stays in pull-in");
+    expect_true(detector_at_top > 0 && detector_at_bottom > 0, "detector driven past both bounds");
+    expect_true(detector_mismatches == 0, "detector saturates at its bounds");
+    expect_true(detector_unflagged == 0, "every saturated detector raises clip");
+  endtask
+
   task automatic report(string name);
     if (failures == 0) $display("TEST rfi_cell_%s PASSED", name);
     else $display("TEST rfi_cell_%s FAILED", name);
@@ -651,6 +734,7 @@ module tb;
       "weak": test_weak();
       "clip": test_clip();
       "cross_gear": test_cross_gear();
+      "detector_bound": test_detector_bound();
       default: begin
         $display("  unknown test %s", name);
         failures++;
@@ -660,7 +744,7 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[13] = '{
+  localparam string TESTS[14] = '{
       "pullin",
       "drift",
       "suppression",
@@ -673,7 +757,8 @@ module tb;
       "freeze",
       "weak",
       "clip",
-      "cross_gear"
+      "cross_gear",
+      "detector_bound"
   };
 
   initial begin
