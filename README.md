@@ -100,14 +100,36 @@ reset configuration, pruning and decimation included.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 30.3 to 41.7 dB for each tone on 15 of 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. `top/tone_target_100m_p200` misses the target (see the known issues) | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
-| 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
-| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC violation, worst setup slack +550.8 ps (WC) and worst hold slack +12.7 ps (BC) per unit, +2,437.2 ps and +12.7 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
+| 8 ns at the ASAP7 slow corner | 75,560 cells, 9,966.9 um², worst setup slack +204.3 ps (the word of tone cell 0 through the crossing verdict into the drift register of cell 1), no memory over 4,096 bits | `make synth` |
+| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +432.2 ps (WC) and worst hold slack +13.5 ps (BC) per unit, +1,966.3 ps and +13.5 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking and the learned drift held while the cells are merged: all proved | `make formal` |
 
 ## Physical design
+
+Synthesis of the whole design (`make synth`) keeps every unit as a module of
+its own and times it at the ASAP7 slow corner (WC) against the constraints of
+`syn/amq_eq.sdc`. Slack is the worst setup slack over the register inputs of
+the unit, and the reg-reg column leaves out the paths that start at a port.
+
+| Unit | Cells | Registers | Area (um²) | Setup slack (ps) | Reg-reg setup slack (ps) |
+| --- | --- | --- | --- | --- | --- |
+| `u_fe` | 6,294 | 636 | 798.2 | +3,024.9 | +3,024.9 |
+| `u_ffe` | 12,202 | 1,343 | 1,624.0 | +3,429.9 | +4,586.9 |
+| `u_rfi` | 19,435 | 1,567 | 2,522.6 | +204.3 | +204.3 |
+| `u_dfe` | 6,593 | 776 | 857.4 | +1,178.5 | +3,855.3 |
+| `u_tr` | 2,295 | 373 | 305.2 | +3,853.0 | +4,596.1 |
+| `u_acq` | 17,080 | 2,014 | 2,382.3 | +4,139.2 | +4,139.2 |
+| `u_seq` | 4,256 | 326 | 497.0 | +3,218.4 | +4,245.1 |
+| `u_regs` | 7,393 | 1,422 | 978.5 | +3,105.5 | +6,537.0 |
+| whole design | 75,560 | 8,457 | 9,966.9 | +204.3 | |
+
+The worst path runs from the word of tone cell 0 through the crossing verdict
+into the drift register of cell 1. The worst slack of the paths to the
+outputs is +3,607.8 ps, the layout estimate of synthesis meets the clock with
+275 ps to spare, and the only inferred memory holds 248 bits.
 
 The synthesized design is larger than the 40,000 cells up to which a block is
 laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
@@ -122,24 +144,31 @@ than one period, `make pnr` also times the routed units together under the
 top with the whole-design constraints and ideal wires between the units. The
 reset is timed from the clock tree on. No timing exception is used.
 
-| Unit | Cells | Area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | DRC | Equivalence |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `amq_fe` | 5,706 | 726.0 | +1,327.0 | +20.4 | +1,409.7 | +18.0 | 7,324 | 0 | equivalent |
-| `amq_ffe` | 10,719 | 1,445.1 | +2,628.1 | +49.6 | +3,704.7 | +12.7 | 13,754 | 0 | equivalent |
-| `amq_rfi` | 16,965 | 2,222.0 | +889.2 | +56.8 | +1,190.9 | +15.2 | 21,425 | 0 | equivalent |
-| `amq_dfe` | 6,648 | 859.9 | +2,318.0 | +68.1 | +3,533.0 | +19.8 | 8,456 | 0 | equivalent |
-| `amq_tr` | 2,283 | 304.1 | +2,674.4 | +56.3 | +3,733.5 | +14.7 | 2,919 | 0 | equivalent |
-| `amq_acq` | 17,113 | 2,383.5 | +2,963.1 | +59.2 | +3,882.8 | +14.9 | 21,448 | 0 | equivalent |
-| `amq_seq` | 4,175 | 493.0 | +550.8 | +62.0 | +1,027.7 | +19.1 | 6,116 | 0 | equivalent |
-| `amq_regs` | 7,063 | 914.6 | +1,464.2 | +31.7 | +1,684.4 | +16.1 | 12,752 | 0 | equivalent |
+| Unit | Cells | Synthesis area (um²) | Placed area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | DRC | Equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `amq_fe` | 6,090 | 770.9 | 848.5 | +1,315.5 | +24.3 | +1,404.4 | +17.5 | 7,755 | 0 | equivalent |
+| `amq_ffe` | 10,749 | 1,445.3 | 1,586.0 | +2,581.7 | +60.0 | +3,692.9 | +17.5 | 13,862 | 0 | equivalent |
+| `amq_rfi` | 19,890 | 2,576.8 | 2,777.9 | +521.3 | +57.4 | +1,179.8 | +15.2 | 25,241 | 0 | equivalent |
+| `amq_dfe` | 6,643 | 859.3 | 943.3 | +2,359.3 | +62.1 | +3,558.4 | +17.1 | 8,362 | 0 | equivalent |
+| `amq_tr` | 2,289 | 304.5 | 341.4 | +2,605.1 | +30.5 | +3,701.0 | +14.3 | 2,919 | 0 | equivalent |
+| `amq_acq` | 17,123 | 2,378.0 | 2,505.2 | +2,984.7 | +55.5 | +3,885.6 | +13.5 | 21,350 | 0 | equivalent |
+| `amq_seq` | 4,176 | 492.4 | 590.8 | +432.2 | +60.9 | +988.5 | +17.8 | 6,187 | 0 | equivalent |
+| `amq_regs` | 7,073 | 922.3 | 1,335.4 | +1,455.5 | +31.7 | +1,676.6 | +17.4 | 12,705 | 0 | equivalent |
 
-Cells are those of the unit netlist, area is the standard-cell area after
-layout, and slacks are taken on the extracted wires of the routed unit. The
-equivalence checker proves each routed netlist equal to the RTL of its unit.
-Timed together, the routed units have a worst setup slack of +2,437.2 ps at WC and +3,801.5 ps at BC, and a worst hold slack of +21.9 ps at WC and +12.7 ps at BC. The whole-design netlist of `make synth` runs in the simulator with
+Cells and synthesis area are those of the unit netlist, and placed area is the
+standard-cell area after layout, buffers and repair included. Slacks are
+taken on the extracted wires of the routed unit. DRC counts the router's
+violations, and no net has an antenna violation. The equivalence checker
+proves each routed netlist equal to the RTL of its unit.
+
+Timed together, the routed units have a worst setup slack of +1,966.3 ps at WC
+and +3,839.1 ps at BC, and a worst hold slack of +28.6 ps at WC and +13.5 ps
+at BC. The whole-design netlist of `make synth` runs in the simulator with
 the platform's cell models and without the checkers and probes that bind into
 the RTL: it passes `top/manual_100m_0`, and `dv/tb/tb_reset_x.sv`, which starts
-every register at X, finds every control output known after reset. `make pnr` took 25 minutes on 8 cores shared with a `make ci` run, with the flow on 4 of them, and `build/pnr/summary.txt` gives the time of every step.
+every register at X, finds every control output known after reset. `make pnr`
+took 28 minutes on 8 cores shared with other runs, with the flow on 3 of them,
+and `build/pnr/summary.txt` gives the time of every step.
 
 ## Release
 
