@@ -134,8 +134,9 @@ module tb;
       if (longint'(dut.detector) != detector_expected) begin
         detector_mismatches++;
         if (detector_mismatches <= 5)
-          $display("  detector %0d where %0d is expected", longint'(dut.detector),
-                   detector_expected);
+          $display(
+              "  detector %0d where %0d is expected", longint'(dut.detector), detector_expected
+          );
       end
     end
     detector_due = check_detector && dut.detector_raw_valid && dut.running;
