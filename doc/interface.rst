@@ -1045,10 +1045,19 @@ and for at least 128 cycles after power-up. While it is low:
   and ``pslverr`` is low;
 * ``pga_gain`` holds its reset value 12 (0 dB) from the first rising edge in
   reset;
-* ``pi_code`` walks toward 0 by one code per cycle along the shorter way, and
-  is forced to 0 after 64 cycles of reset (a shift register that fills during
-  reset), so it reads 0 once the minimum reset width has passed;
-* every register takes its reset value.
+* ``pi_code`` walks toward 0 by one code per cycle along the shorter way
+  (codes 64 and above step up through 127), and is forced to 0 after 64 cycles
+  of reset (a shift register that fills during reset), so it reads 0 once the
+  minimum reset width has passed;
+* every other output and every register shows its reset value from the first
+  rising edge in reset (``prdata`` is 0, ``mse`` is 0xFFFF, ``tone0_freq`` and
+  ``tone1_freq`` are 0).
+
+Counting the rising edges at which ``rst_n`` is sampled low from 1, the shift
+register is full after edge 64, and ``pi_code`` reads 0 in the cycle after
+edge 65 and until reset ends. The shift register empties at the first rising
+edge at which ``rst_n`` is sampled high, so every later reset starts with it
+empty, even after a single cycle out of reset.
 
 The shift register has no reset of its own. After power-up it can hold any
 pattern, and if it already reads full, ``pi_code`` is forced from an unknown
@@ -1063,6 +1072,12 @@ walking reach 0 from any code before the shift register is full.
 Reset ends at the first rising edge at which ``rst_n`` is sampled high. From
 that edge ``pready`` is high, so an APB transfer whose setup phase is in the
 first cycle after reset completes normally. The sequencer starts in IDLE.
+
+A transfer whose setup phase falls in reset waits in its access phase, because
+``pready`` is low, and completes in the first cycle after reset. Its setup
+phase was never decoded, so it returns read data 0 and no error, and a write in
+it takes effect like an accepted write of the same address and strobes. Start
+transfers after reset has ended to avoid this.
 
 A software restart (``CTRL.RESTART``) returns the sequencer to IDLE and
 re-initializes the adaptive state (level, MSE, BLW filter state, gain and
