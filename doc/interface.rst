@@ -191,15 +191,38 @@ BLIND, IDLE          All four classes of the round have timed out, and the last
                      complete activity window is bad. This is signal loss.
 TRAIN, TRACK         MSE below ``MSE_LOCK`` for ``LOCK_DWELL`` symbols, and the last
                      complete activity window good. The timing hold starts.
-TRACK, BLIND         Retrain: MSE above ``MSE_ALARM`` for ``ALARM_DWELL`` symbols.
-                     All taps are unpruned, decimation returns to 1, the preset is
-                     loaded and the timing hold starts.
+TRACK, BLIND         Retrain: the alarm count reaches ``ALARM_DWELL``. All taps are
+                     unpruned, decimation returns to 1, the preset is loaded and
+                     the timing hold starts.
 MANUAL, IDLE         ``CTRL.MANUAL`` cleared.
 ===================  ================================================================
 
 A dwell counts consecutive symbols for which the condition holds, and the
 transition is taken at the end of the Nth such symbol. A dwell or timeout of 0
 acts as 1. The counters restart on every state entry and every preset load.
+
+The retrain uses an alarm count in place of a plain dwell. The count starts
+with the first symbol of TRACK whose MSE is above ``MSE_ALARM`` and then
+counts every symbol, whatever its MSE. It returns to 0 at the end of the
+``ALARM_RELEASE``-th consecutive symbol with the MSE at or below
+``MSE_ALARM``, which is not counted, and on every state entry and preset
+load. The retrain is taken at the end of the symbol that brings the count to
+``ALARM_DWELL``. In both registers a value of 0 acts as 1, and an
+``ALARM_RELEASE`` of 1 makes the count a plain dwell. A retrain therefore
+comes at most ``ALARM_DWELL`` symbols after the MSE first rises above
+``MSE_ALARM`` in TRACK, unless the MSE stays at or below it for
+``ALARM_RELEASE`` consecutive symbols in between.
+
+The release lets short dips of the MSE pass, because a link can be broken
+while its MSE falls below the alarm for a while. A cable swapped for a much
+shorter one in TRACK leaves the timing detector with the bias of the old
+preset and no lock point, so the loop turns the phase at its full slew
+through a whole symbol about every 2,000 symbols. About 8 % of the decisions
+are then wrong, the MSE averages just above ``MSE_ALARM``, and it dips below
+for up to about 1,500 symbols whenever the phase passes the good region. The
+reset value of 4,096 symbols outlasts such a dip, and a link that has
+cancelled a new radio or recovered in any other way stays below the alarm
+long enough to clear the count.
 ``lock`` and the state events change in the first cycle of the new state. A
 retrain takes its class from the current gain code and starts a new round of
 four classes. The cable
@@ -1192,6 +1215,8 @@ Offset  Name                   Access  Contents
 0x324   LOSS_DWELL             RW      [19:0] signal loss dwell in symbols
 0x328   ACTIVITY_MAX           RW      [11:0] most outer decisions per window
 0x330   LOSS_HOLDOFF           RW      [19:0] IDLE wait after signal loss, in symbols
+0x340   ALARM_RELEASE          RW      [19:0] symbols at or below the alarm that clear
+                                       the alarm count
 0x360   RFI_CONFIRM            RW      [19:0] lock confirmation in tracking updates
 0x364   RFI_FREEZE             RW      [19:0] equalizer freeze per pull-in, symbols
 0x368   RFI_CROSS              RW      [15:0] crossing gear distance, frequency LSB
@@ -1323,6 +1348,9 @@ ACTIVITY_MAX          11:0    MAXIMUM          1792     most +1 and -1 decisions
 LOSS_HOLDOFF          19:0    HOLDOFF          65536    symbols of signal detect that IDLE
                                                         waits after a signal loss by the
                                                         activity check or a failed round
+ALARM_RELEASE         19:0    RELEASE          4096     consecutive symbols with the MSE at
+                                                        or below ``MSE_ALARM`` that return
+                                                        the alarm count to 0
 RFI_CONFIRM           19:0    DWELL            4096     tracking updates at or above RFI_DET_THR
 RFI_FREEZE            19:0    LENGTH           8192     symbols of pull-in that freeze the equalizer
 RFI_CROSS             15:0    DISTANCE         10430    word distance of the crossing gear
