@@ -209,6 +209,7 @@ package amq_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RFI_CROSS = 12'h368;
   localparam logic [APB_ADDR_W-1:0] REG_RFI_CROSS_PLL = 12'h36C;
   localparam logic [APB_ADDR_W-1:0] REG_LOSS_HOLDOFF = 12'h330;
+  localparam logic [APB_ADDR_W-1:0] REG_ALARM_RELEASE = 12'h340;
   localparam logic [APB_ADDR_W-1:0] REG_BLW_CORNER = 12'h3A0;
   localparam logic [APB_ADDR_W-1:0] REG_BLW_GAIN = 12'h3A4;
   localparam logic [APB_ADDR_W-1:0] REG_BLW_TRIM = 12'h3A8;
@@ -307,6 +308,7 @@ package amq_pkg;
     logic [ORDER_COUNT_W-1:0] order_limit;
     logic [DWELL_W-1:0] loss_dwell;
     logic [DWELL_W-1:0] loss_holdoff;
+    logic [DWELL_W-1:0] alarm_release;
     // AGC and signal detect
     logic [7:0] agc_target;
     logic [7:0] agc_deadband;
@@ -409,6 +411,7 @@ package amq_pkg;
       order_limit: 12'd64,
       loss_dwell: 20'd81920,
       loss_holdoff: 20'd65536,
+      alarm_release: 20'd4096,
       agc_target: 8'd18,
       agc_deadband: 8'd3,
       agc_track_deadband: 8'd10,

@@ -631,6 +631,12 @@ module amq_regs_map
         config_next.loss_holdoff = write_word[DWELL_W-1:0];
       end
 
+      REG_ALARM_RELEASE: begin
+        read_word[DWELL_W-1:0] = config_q.alarm_release;
+        write_word = merge_bytes(read_word, byte_mask, strobed_data);
+        config_next.alarm_release = write_word[DWELL_W-1:0];
+      end
+
       REG_BLW_CORNER: begin
         read_word[4:0] = config_q.blw_corner_a;
         read_word[12:8] = config_q.blw_corner_b;

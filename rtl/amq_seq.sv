@@ -47,6 +47,13 @@ module amq_seq
   logic                    dwell_count_enable;
   logic                    dwell_done;
 
+  logic                    alarm_above;
+  logic                    alarm_counting;
+  logic                    alarm_release;
+  logic      [DWELL_W-1:0] release_count;
+  logic      [DWELL_W-1:0] release_count_plus;
+  logic                    release_count_enable;
+
   logic      [DWELL_W-1:0] symbols_in_state;
   logic      [DWELL_W-1:0] symbols_in_state_plus;
   logic                    symbols_in_state_enable;
@@ -147,7 +154,7 @@ module amq_seq
         dwell_limit = regbus.cfg.lock_dwell;
       end
       ST_TRACK: begin
-        dwell_condition = regbus.mse > regbus.cfg.mse_alarm;
+        dwell_condition = alarm_counting;
         dwell_limit = regbus.cfg.alarm_dwell;
       end
       default: begin
@@ -156,6 +163,15 @@ module amq_seq
       end
     endcase
   end
+
+  // Keep the alarm count through dips of the MSE shorter than ALARM_RELEASE.
+  // A link that has lost its timing lock point turns the phase through the
+  // good region, and the MSE falls below the alarm for a while on every turn.
+  assign alarm_above = (state == ST_TRACK) && (regbus.mse > regbus.cfg.mse_alarm);
+  assign release_count_plus = (&release_count) ? release_count : release_count + DWELL_W'(1);
+  assign alarm_release = !alarm_above && (release_count_plus >= regbus.cfg.alarm_release);
+  assign alarm_counting = alarm_above ||
+      ((state == ST_TRACK) && (dwell_count != '0) && !alarm_release);
 
   // Count with saturation, a limit of 0 acts as 1
   assign dwell_count_plus = (&dwell_count) ? dwell_count : dwell_count + DWELL_W'(1);
@@ -276,6 +292,11 @@ module amq_seq
   end
 
   assign dwell_count_enable = restart_counters || dwell_condition || (dwell_count != '0);
+
+  // Count the symbols at or below the alarm while the alarm count runs
+  assign release_count_enable = restart_counters || (release_count != '0) ||
+      ((state == ST_TRACK) && (dwell_count != '0) && !alarm_above);
+
   // Count every TRACK symbol up to saturation, so that a settle dwell raised in
   // TRACK is measured from the TRACK entry
   assign symbols_in_state_enable = restart_counters || (state == ST_BLIND) ||
@@ -296,6 +317,7 @@ module amq_seq
     if (!rst_n) begin
       state <= ST_IDLE;
       dwell_count <= '0;
+      release_count <= '0;
       symbols_in_state <= '0;
       decimation_count <= '0;
     end else begin
@@ -305,6 +327,11 @@ module amq_seq
 
       if (dwell_count_enable) begin
         dwell_count <= dwell_count_next;
+      end
+
+      if (release_count_enable) begin
+        release_count <= (restart_counters || !alarm_counting || alarm_above) ? '0 :
+            release_count_plus;
       end
 
       if (symbols_in_state_enable) begin

@@ -80,6 +80,7 @@
 #define AMQ_REG_RFI_CROSS                            0x368u
 #define AMQ_REG_RFI_CROSS_PLL                        0x36Cu
 #define AMQ_REG_LOSS_HOLDOFF                         0x330u
+#define AMQ_REG_ALARM_RELEASE                        0x340u
 #define AMQ_REG_BLW_CORNER                           0x3A0u
 #define AMQ_REG_BLW_GAIN                             0x3A4u
 #define AMQ_REG_BLW_TRIM                             0x3A8u
@@ -634,6 +635,11 @@
 #define AMQ_LOSS_HOLDOFF_HOLDOFF_SHIFT               0u
 #define AMQ_LOSS_HOLDOFF_HOLDOFF_MASK                0x000FFFFFu
 #define AMQ_LOSS_HOLDOFF_RESET                       0x00010000u
+
+/* ALARM_RELEASE (RW) */
+#define AMQ_ALARM_RELEASE_RELEASE_SHIFT              0u
+#define AMQ_ALARM_RELEASE_RELEASE_MASK               0x000FFFFFu
+#define AMQ_ALARM_RELEASE_RESET                      0x00001000u
 /* BLW_CORNER (RW) */
 #define AMQ_BLW_CORNER_SHIFT_A_SHIFT                 0u
 #define AMQ_BLW_CORNER_SHIFT_A_MASK                  0x0000001Fu

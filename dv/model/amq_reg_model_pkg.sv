@@ -179,6 +179,7 @@ package amq_reg_model_pkg;
       define("RFI_CROSS", REG_RFI_CROSS, ACCESS_RW, 32'h0000_FFFF, 32'd10430);
       define("RFI_CROSS_PLL", REG_RFI_CROSS_PLL, ACCESS_RW, 32'h001F_1F1F, 32'h000C_1810);
       define("LOSS_HOLDOFF", REG_LOSS_HOLDOFF, ACCESS_RW, 32'h000F_FFFF, 32'd65536);
+      define("ALARM_RELEASE", REG_ALARM_RELEASE, ACCESS_RW, 32'h000F_FFFF, 32'd4096);
     endfunction
 
     function void reset();
