@@ -34,6 +34,7 @@ module amq_seq_checker
     input mse_t                    mse,
     input mse_t                    mse_alarm,
     input logic      [DWELL_W-1:0] alarm_dwell,
+    input logic      [DWELL_W-1:0] alarm_release,
     input logic      [DWELL_W-1:0] blind_timeout,
     // activity
     input logic                    activity_ok,
@@ -86,12 +87,16 @@ module amq_seq_checker
   logic                    entered_track;
   logic                    left_track;
 
-  // Alarm run and its bound
+  // Alarm count, release run and the retrain bound
   logic      [  DWELL_W:0] alarm_run;
   logic      [  DWELL_W:0] alarm_run_plus;
   logic      [  DWELL_W:0] alarm_limit;
+  logic                    alarm_above;
   logic                    alarm_condition;
   logic                    alarm_due;
+  logic      [  DWELL_W:0] below_run;
+  logic      [  DWELL_W:0] release_limit;
+  logic                    released;
 
   // Cycles of one round of BLIND classes
   logic      [DWELL_W+2:0] round_count;
@@ -173,8 +178,12 @@ module amq_seq_checker
     end
   end
 
-  // Count consecutive TRACK symbols above the alarm threshold
-  assign alarm_condition = (state == ST_TRACK) && (mse > mse_alarm);
+  // Count TRACK symbols from the first one above the alarm threshold until
+  // ALARM_RELEASE symbols in a row are at or below it
+  assign alarm_above = (state == ST_TRACK) && (mse > mse_alarm);
+  assign release_limit = (alarm_release == '0) ? (DWELL_W + 1)'(1) : {1'b0, alarm_release};
+  assign released = !alarm_above && (below_run + (DWELL_W + 1)'(1) >= release_limit);
+  assign alarm_condition = alarm_above || ((state == ST_TRACK) && (alarm_run != '0) && !released);
   assign alarm_run_plus = alarm_run + (DWELL_W + 1)'(1);
   assign alarm_limit = (alarm_dwell == '0) ? (DWELL_W + 1)'(1) : {1'b0, alarm_dwell};
   assign alarm_due = alarm_condition && (alarm_run_plus >= alarm_limit);
@@ -182,6 +191,11 @@ module amq_seq_checker
   always_ff @(posedge clk) begin
     if (!rst_n || !alarm_condition) alarm_run <= '0;
     else if (!alarm_run_plus[DWELL_W]) alarm_run <= alarm_run_plus;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !alarm_condition || alarm_above) below_run <= '0;
+    else if (!below_run[DWELL_W]) below_run <= below_run + (DWELL_W + 1)'(1);
   end
 
   // Follow the timing hold and count clean window symbols since the last pass or void
@@ -380,6 +394,7 @@ bind amq_seq amq_seq_checker u_seq_checker (
     .mse              (regbus.mse),
     .mse_alarm        (regbus.cfg.mse_alarm),
     .alarm_dwell      (regbus.cfg.alarm_dwell),
+    .alarm_release    (regbus.cfg.alarm_release),
     .blind_timeout    (regbus.cfg.blind_timeout),
     .activity_ok      (activity_ok),
     .activity_loss    (activity_loss),

@@ -33,10 +33,16 @@ module amq_seq_formal
   logic                 unused_lock;
   state_e               state;
   state_e               state_last;
+  logic                 alarm_above;
   logic                 alarm_condition;
   logic   [  DWELL_W:0] alarm_run;
   logic   [  DWELL_W:0] alarm_run_plus;
   logic   [  DWELL_W:0] alarm_limit;
+  logic   [  DWELL_W:0] below_run;
+  logic   [  DWELL_W:0] release_limit;
+  logic                 released;
+  logic                 dipped;
+  logic                 dipped_due_last;
   logic                 alarm_due;
   logic                 alarm_due_last;
   logic                 idle_cause;
@@ -110,15 +116,30 @@ module amq_seq_formal
     if (!rst_n) armed <= 1'b1;
   end
 
-  // Count consecutive TRACK symbols above the alarm threshold
-  assign alarm_condition = (state == ST_TRACK) && (mse > cfg.mse_alarm);
-  assign alarm_run_plus  = alarm_run + (DWELL_W + 1)'(1);
-  assign alarm_limit     = (cfg.alarm_dwell == '0) ? (DWELL_W + 1)'(1) : {1'b0, cfg.alarm_dwell};
-  assign alarm_due       = alarm_condition && (alarm_run_plus >= alarm_limit);
+  // Count TRACK symbols from the first one above the alarm threshold until
+  // ALARM_RELEASE symbols in a row are at or below it
+  assign alarm_above = (state == ST_TRACK) && (mse > cfg.mse_alarm);
+  assign release_limit = (cfg.alarm_release == '0) ? (DWELL_W + 1)'(1) : {1'b0, cfg.alarm_release};
+  assign released = !alarm_above && (below_run + (DWELL_W + 1)'(1) >= release_limit);
+  assign alarm_condition = alarm_above || ((state == ST_TRACK) && (alarm_run != '0) && !released);
+  assign alarm_run_plus = alarm_run + (DWELL_W + 1)'(1);
+  assign alarm_limit = (cfg.alarm_dwell == '0) ? (DWELL_W + 1)'(1) : {1'b0, cfg.alarm_dwell};
+  assign alarm_due = alarm_condition && (alarm_run_plus >= alarm_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !alarm_condition) alarm_run <= '0;
     else if (!alarm_run_plus[DWELL_W]) alarm_run <= alarm_run_plus;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !alarm_condition || alarm_above) below_run <= '0;
+    else if (!below_run[DWELL_W]) below_run <= below_run + (DWELL_W + 1)'(1);
+  end
+
+  // Note a count that went on through a symbol at or below the threshold
+  always_ff @(posedge clk) begin
+    if (!rst_n || !alarm_condition) dipped <= 1'b0;
+    else if (!alarm_above) dipped <= 1'b1;
   end
 
   // Count the cycles of one round of BLIND classes. BLIND_TIMEOUT is held
@@ -166,6 +187,7 @@ module amq_seq_formal
   always_ff @(posedge clk) begin
     state_last      <= state;
     alarm_due_last  <= rst_n && alarm_due;
+    dipped_due_last <= rst_n && alarm_due && dipped;
     idle_cause_last <= idle_cause;
     loss_due_last   <= rst_n && loss_due;
     idle_quiet_last <= rst_n && (state == ST_IDLE) && !signal_detect;
@@ -210,9 +232,17 @@ module amq_seq_formal
       assert ((state != ST_BLIND) || (u_seq.symbols_in_state < timeout));
       cover ((state == ST_BLIND) && (round_index == CLASS_W'(3)));
 
-      // Keep the dwell counter equal to the alarm run in TRACK, an induction lemma
+      // Keep the dwell and release counters equal to the alarm count and the
+      // release run in TRACK, induction lemmas
       assert ((state != ST_TRACK) || alarm_run[DWELL_W] ||
               (u_seq.dwell_count == alarm_run[DWELL_W-1:0]));
+      assert ((state != ST_TRACK) || below_run[DWELL_W] ||
+              (u_seq.release_count == below_run[DWELL_W-1:0]));
+      assert ((state == ST_TRACK) || (u_seq.release_count == '0));
+      assert (below_run <= alarm_run);
+
+      // Reach a retrain after the MSE has dipped below the alarm threshold
+      cover (dipped_due_last && (state == ST_BLIND));
     end
   end
 
