@@ -181,11 +181,13 @@ package amq_test_lib_pkg;
     int mse_failures;
     real worst_mse_db;
 
-    // Consecutive cycles with the MSE port above a threshold
+    // Alarm count on the MSE port
     int alarm_threshold;
     longint alarm_from;
-    longint alarm_run;
-    longint alarm_run_at_fall;
+    int alarm_release;
+    longint alarm_count;
+    longint alarm_below;
+    longint alarm_count_at_fall;
 
     // Slicer broadcast and sampling phase over a measurement
     bit measuring;
@@ -227,8 +229,10 @@ package amq_test_lib_pkg;
       pi_tracking = 0;
       mse_on = 0;
       alarm_threshold = -1;
-      alarm_run = 0;
-      alarm_run_at_fall = -1;
+      alarm_release = 1;
+      alarm_count = 0;
+      alarm_below = 0;
+      alarm_count_at_fall = -1;
       measuring = 0;
       latest = -1;
       reset_cycles = 0;
@@ -274,7 +278,7 @@ package amq_test_lib_pkg;
       if (!lock_seen && lock_now) begin
         lock_fall = cycle;
         lock_falls++;
-        alarm_run_at_fall = alarm_run;
+        alarm_count_at_fall = alarm_count;
         valid_fall = -1;
       end
       lock_now = lock_seen;
@@ -314,10 +318,19 @@ package amq_test_lib_pkg;
       if (!valid_seen && env.dut.rst_n === 1'b1 && cycle > longint'(LATENCY) + 2)
         match_ring[slot] = byte'(truth_matches(cycle));
 
-      // Count the alarm run on the port value
+      // Count the alarm on the port value from its first symbol above the threshold,
+      // through dips shorter than the release
       if (alarm_threshold >= 0 && cycle >= alarm_from) begin
-        if (int'(env.dut.mse) > alarm_threshold) alarm_run++;
-        else alarm_run = 0;
+        if (int'(env.dut.mse) > alarm_threshold) begin
+          alarm_count++;
+          alarm_below = 0;
+        end else if (alarm_count > 0 && alarm_below + 1 < longint'(alarm_release)) begin
+          alarm_count++;
+          alarm_below++;
+        end else begin
+          alarm_count = 0;
+          alarm_below = 0;
+        end
       end
 
       // Average the MSE port over the model's window
@@ -497,11 +510,13 @@ package amq_test_lib_pkg;
       measuring = 0;
     endfunction
 
-    function void watch_alarm(int threshold, longint from_cycle);
+    function void watch_alarm(int threshold, longint from_cycle, int release_length);
       alarm_threshold = threshold;
       alarm_from = from_cycle;
-      alarm_run = 0;
-      alarm_run_at_fall = -1;
+      alarm_release = (release_length == 0) ? 1 : release_length;
+      alarm_count = 0;
+      alarm_below = 0;
+      alarm_count_at_fall = -1;
     endfunction
 
     // Compare the window means, so that both estimates carry the same lag

@@ -571,7 +571,8 @@ package amq_tests_startup_pkg;
     //
     // A lowered MSE_ALARM holds from the cycle after the write's access phase, so the retrain
     // is expected exactly ALARM_DWELL cycles later. A noise step is timed on the MSE port, which
-    // may trail the sequencer's own estimate by a cycle or two.
+    // may trail the sequencer's own estimate by a cycle or two, with the alarm count of the
+    // specification.
     static task retrain(amq_env env, line_t line, bit noise_step, real step_sigma, int alarm_dwell);
       amq_monitor probe = new(env);
       amq_mmse_file bound;
@@ -580,6 +581,7 @@ package amq_tests_startup_pkg;
       logic [31:0] irq_status;
       logic [31:0] gain_phase;
       logic [31:0] tap_mask;
+      logic [31:0] alarm_release;
       bit locked;
       longint alarm_start;
       longint relock_from;
@@ -599,19 +601,20 @@ package amq_tests_startup_pkg;
       if (!locked) return;
       env.wait_cycles(AFTER_LOCK_SYMBOLS);
       if (alarm_dwell != int'(CFG_RESET.alarm_dwell)) write_ok(env, REG_ALARM_DWELL, alarm_dwell);
+      read_ok(env, REG_ALARM_RELEASE, alarm_release);
 
       // Raise the MSE above the alarm, or lower the alarm below the MSE
       if (noise_step) begin
         threshold = int'(CFG_RESET.mse_alarm);
         env.plant.awgn.sigma = step_sigma;
         alarm_start = env.cycle();
-        probe.watch_alarm(threshold, alarm_start);
+        probe.watch_alarm(threshold, alarm_start, int'(alarm_release[DWELL_W-1:0]));
         env.note($sformatf("noise raised to sigma %.4f V", step_sigma));
       end else begin
         threshold = 0;
         write_ok(env, REG_MSE_ALARM, 32'h0);
         alarm_start = env.apb.done_cycle + 1;
-        probe.watch_alarm(threshold, alarm_start);
+        probe.watch_alarm(threshold, alarm_start, int'(alarm_release[DWELL_W-1:0]));
         env.note($sformatf("MSE_ALARM lowered to 0 from cycle %0d", alarm_start));
       end
 
@@ -631,9 +634,9 @@ package amq_tests_startup_pkg;
       read_ok(env, REG_GAIN_PHASE, gain_phase);
       read_ok(env, REG_TAP_MASK, tap_mask);
       env.note($sformatf(
-               "lock lost in cycle %0d after %0d symbols over the alarm, STATUS 0x%04h, IRQ 0x%03h",
+               "lock lost in cycle %0d at an alarm count of %0d, STATUS 0x%04h, IRQ 0x%03h",
                probe.lock_fall,
-               probe.alarm_run_at_fall,
+               probe.alarm_count_at_fall,
                status[15:0],
                irq_status
                ));
@@ -647,11 +650,11 @@ package amq_tests_startup_pkg;
                   alarm_dwell,
                   alarm_start
                   ));
-      if (noise_step && (probe.alarm_run_at_fall < longint'(alarm_dwell) - ALARM_SLACK ||
-                         probe.alarm_run_at_fall > longint'(alarm_dwell) + ALARM_SLACK))
+      if (noise_step && (probe.alarm_count_at_fall < longint'(alarm_dwell) - ALARM_SLACK ||
+                         probe.alarm_count_at_fall > longint'(alarm_dwell) + ALARM_SLACK))
         env.error($sformatf(
-                  "retrain after %0d symbols above the alarm on the port, ALARM_DWELL %0d",
-                  probe.alarm_run_at_fall,
+                  "retrain at an alarm count of %0d on the port, ALARM_DWELL %0d",
+                  probe.alarm_count_at_fall,
                   alarm_dwell
                   ));
 

@@ -1598,10 +1598,13 @@ package amq_tests_tone_pkg;
       logic [31:0] flags;
       start("100m", 0.0, ready);
       if (!ready) return;
-      // Shorten the alarm dwell to save symbols, since only the retrain it starts matters here
-      write_ok(env, REG_ALARM_DWELL, ALARM);
       void'(key(amplitude, 17.3e6, DRIFT_SPEC));
       measure_deadline();
+
+      // Shorten the alarm dwell to save symbols, since only the retrain of the swap matters
+      // here. It is shortened after the tone is cancelled, because the alarm count runs through
+      // the acquisition and a dwell shorter than it would retrain on the radio.
+      write_ok(env, REG_ALARM_DWELL, ALARM);
 
       // Swap the cable without a break in the signal
       for (int c = 0; c < CELLS; c++) word_before[c] = probe_freq[cell_slot(c)];
