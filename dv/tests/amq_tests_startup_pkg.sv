@@ -53,6 +53,13 @@ package amq_tests_startup_pkg;
 
   localparam int STATUS_SIGNAL_DETECT = 5;
 
+  // Tones on a line with no far end, each at about 6 dB below a 10 m signal
+  localparam real ROUND_TONE_V = 0.25;
+  localparam real ROUND_TONE0_HZ = 9.7e6;
+  localparam real ROUND_TONE1_HZ = 23.3e6;
+  localparam int ROUND_POLL = 256;
+  localparam longint ROUND_SLACK = ROUND_POLL + 16;
+
   // Far-end line of one run
   typedef struct {
     string length;
@@ -705,6 +712,107 @@ package amq_tests_startup_pkg;
       summary(env, line, result);
     endtask
 
+    // Tones alone from reset: the first round fails on bad activity windows
+    //
+    // Each state change is seen by a STATUS poll, so every time is known to ROUND_SLACK.
+    static task round_loss(amq_env env);
+      amq_monitor probe = new(env);
+      line_t line = standard_line("10m", 0.0);
+      logic [31:0] status;
+      logic [31:0] irq_status;
+      logic [31:0] timeout;
+      logic [31:0] holdoff;
+      logic [2:0] state = ST_IDLE;
+      longint detect_cycle = -1;
+      longint blind_cycle = -1;
+      longint idle_cycle = -1;
+      longint agc_cycle = -1;
+      longint round_length;
+      longint wait_length;
+      longint limit;
+      bit classes[CLASSES];
+      int class_count = 0;
+      bit detect_dropped = 0;
+
+      env.note("tones alone from reset, 10m cable disconnected");
+      if (!prepare_line(env, line)) return;
+      env.plant.channel.disconnect();
+      void'(env.plant.add_tone(ROUND_TONE_V, ROUND_TONE0_HZ));
+      void'(env.plant.add_tone(ROUND_TONE_V, ROUND_TONE1_HZ));
+      foreach (classes[i]) classes[i] = 0;
+      fork
+        probe.run();
+      join_none
+      env.reset(RESET_CYCLES);
+      write_ok(env, REG_IRQ_ENABLE, IRQ_LINK_EVENTS);
+      read_ok(env, REG_BLIND_TIMEOUT, timeout);
+      read_ok(env, REG_LOSS_HOLDOFF, holdoff);
+      limit = 4 * longint'(timeout[DWELL_W-1:0]) + longint'(holdoff[DWELL_W-1:0]) + 40_000;
+
+      // Follow the states through the first round and the wait after it
+      while (agc_cycle < 0 && env.cycle() < limit) begin
+        read_ok(env, REG_STATUS, status);
+        if (detect_cycle < 0 && status[STATUS_SIGNAL_DETECT]) begin
+          detect_cycle = env.cycle();
+          env.note("signal detect on the tones");
+        end
+        if (detect_cycle >= 0 && !status[STATUS_SIGNAL_DETECT]) detect_dropped = 1;
+        if (status[2:0] == ST_BLIND && !classes[status[9:8]]) begin
+          classes[status[9:8]] = 1;
+          class_count++;
+        end
+        if (status[2:0] != state) begin
+          env.note($sformatf(
+                   "state %0d, class %0d, MSE %.2f dB", status[2:0], status[9:8], probe.port_db()));
+          if (status[2:0] == ST_TRAIN || status[2:0] == ST_TRACK || status[2:0] == ST_MANUAL)
+            env.error($sformatf("state %0d on tones alone", status[2:0]));
+          if (status[2:0] == ST_BLIND && blind_cycle < 0) blind_cycle = env.cycle();
+          if (status[2:0] == ST_IDLE && blind_cycle >= 0 && idle_cycle < 0) begin
+            idle_cycle = env.cycle();
+            read_ok(env, REG_IRQ_STATUS, irq_status);
+            env.note($sformatf("IDLE after the round, IRQ_STATUS 0x%03h", irq_status[IRQ_W-1:0]));
+            if (!irq_status[IRQ_SIGNAL_LOST] || irq_status[IRQ_RETRAIN])
+              env.error($sformatf("IRQ_STATUS 0x%03h after the round", irq_status[IRQ_W-1:0]));
+            if (env.dut.irq !== 1'b1) env.error("irq low with SIGNAL_LOST enabled and set");
+          end
+          if (status[2:0] == ST_AGC && idle_cycle >= 0) agc_cycle = env.cycle();
+          state = status[2:0];
+        end
+        env.wait_cycles(ROUND_POLL);
+      end
+      if (detect_cycle < 0 || blind_cycle < 0 || idle_cycle < 0 || agc_cycle < 0) begin
+        env.error($sformatf(
+                  "no loss and wait seen: detect %0d, BLIND %0d, IDLE %0d, AGC %0d",
+                  detect_cycle,
+                  blind_cycle,
+                  idle_cycle,
+                  agc_cycle
+                  ));
+        return;
+      end
+
+      // Check the round against four timeouts and the wait against the hold-off
+      round_length = idle_cycle - blind_cycle;
+      wait_length  = agc_cycle - idle_cycle;
+      env.note($sformatf(
+               "round of %0d classes over %0d symbols (4 x BLIND_TIMEOUT %0d), IDLE for %0d symbols (LOSS_HOLDOFF %0d)",
+               class_count,
+               round_length,
+               4 * timeout[DWELL_W-1:0],
+               wait_length,
+               holdoff[DWELL_W-1:0]
+               ));
+      if (class_count != CLASSES)
+        env.error($sformatf("%0d classes tried in the round", class_count));
+      if (round_length < 4 * longint'(timeout[DWELL_W-1:0]) - ROUND_SLACK ||
+          round_length > 4 * longint'(timeout[DWELL_W-1:0]) + ROUND_SLACK)
+        env.error($sformatf("round of %0d symbols", round_length));
+      if (detect_dropped) env.error("signal detect dropped on the tones");
+      if (wait_length < longint'(holdoff[DWELL_W-1:0]) - ROUND_SLACK ||
+          wait_length > longint'(holdoff[DWELL_W-1:0]) + ROUND_SLACK)
+        env.error($sformatf("IDLE held for %0d symbols", wait_length));
+    endtask
+
   endclass
 
   // Test names and their runs
@@ -778,6 +886,7 @@ package amq_tests_startup_pkg;
       "retrain_noise_10m":
       amq_startup_tests::retrain(env, amq_startup_tests::standard_line("10m", 0.0), 1, 0.25,
                                  65_536);
+      "loss_round_tones": amq_startup_tests::round_loss(env);
       default: found = 1'b0;
     endcase
   endtask
