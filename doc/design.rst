@@ -231,6 +231,14 @@ uncancelled tones can leave TRACK by the same retrain. The window check then
 keeps tones alone out of TRAIN. A stream of outer decisions only is bad too,
 because the loops can turn tones alone into one held level.
 
+A retrain follows the MSE alarm, and a broken link does not always hold its
+MSE above the threshold. After a swap to a much shorter cable the timing
+detector keeps the bias of the old preset, finds no lock point and turns the
+phase through the whole symbol, so the MSE dips below the alarm each time the
+phase passes the good region. The alarm count therefore runs on through dips
+from the first symbol above the threshold, and only a clean stretch of
+``ALARM_RELEASE`` symbols clears it.
+
 Signal detect stays high on tones, so the sequencer also needs a way out of
 BLIND. A round of four classes that ends without a handover while the last
 window is bad is signal loss. A noisy live link hands over within its round,

@@ -185,3 +185,24 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - Two tones crossing at 20 kHz/ms each way, both cells locked. Closer than twice the weight's bandwidth (77.7 kHz) each weight follows the other tone's beat at more than -7 dB, and the tracking PLL, whose natural frequency is close to that bandwidth, reads the beat as phase error. The PLLs trade the tones, and outside the crossing window a tone is left 12 to 23 dB down, with decision errors on some seeds.
      - Between ``RFI_DUP_DIST`` and ``RFI_CROSS.DISTANCE`` (77.7 kHz) both tracking cells run a crossing gear: PLL shifts 4 larger than in tracking, and the frequency turned every symbol by the drift that each cell learned in tracking while the other cell was far. Each cell stays on its own tone. Within ``RFI_DUP_DIST`` the tracking gear returns, so a cell whose tone was removed at the crossing joins the other one and the duplicate rule frees it.
      - ``top/tone_cross_*``, ``top/tone_cross_unkey``, the tone cell proof of ``make formal``
+
+Changes from measured cases
+---------------------------
+
+The rules below were changed for a case that a test measured on the
+implementation. They were not part of a review round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 35 17
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - A1
+     - high
+     - Cable swapped from 100 m to 10 m in TRACK with a locked cell. The timing detector keeps the bias of the 100 m preset, finds no lock point and slews the phase through a symbol about every 2,000 symbols, so about 8 % of the decisions are wrong. The MSE averages just above ``MSE_ALARM`` but falls below it for up to about 1,500 symbols on every turn, so a dwell of consecutive symbols never completes. No retrain came within 100,000 symbols on 7 of 9 seeds.
+     - The alarm count starts at the first symbol above ``MSE_ALARM`` and runs on through dips. Only ``ALARM_RELEASE`` consecutive symbols at or below the threshold (reset 4,096) return it to 0, so a retrain comes at most ``ALARM_DWELL`` symbols after the first rise unless the link recovers.
+     - ``top/tone_cable_swap`` and ``_s2`` to ``_s9``, ``top/retrain_alarm_10m``, ``top/retrain_noise_10m``, sequencer proof
