@@ -160,6 +160,5 @@ test misses is named in its row.
 | --- | --- |
 | Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (two seeds), `top/tone_cross_still_up_s2`, `_s3`, `top/tone_cross_still_down` (two seeds), `top/tone_cross_wide` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
-| Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
