@@ -97,7 +97,7 @@ reset configuration, pruning and decimation included.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.85 dB against a bound of -23.98 dB (0.13 dB over) with every tap live; -23.84 dB against -23.94 dB (0.10 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 30.3 to 41.7 dB for each tone on 15 of 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. `top/tone_target_100m_p200` misses the target (see the known issues) | `make test`: `top/tone_target_*` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.7 to 41.9 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
 | 8 ns at the ASAP7 slow corner | 72,294 cells, 9,577 um², worst setup slack +946 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
