@@ -203,6 +203,6 @@ implementation. They were not part of a review round.
      - Covered by
    * - A1
      - high
-     - Cable swapped from 100 m to 10 m in TRACK with a locked cell. The timing detector keeps the bias of the 100 m preset, finds no lock point and slews the phase through a symbol about every 2,000 symbols, so about 8 % of the decisions are wrong. The MSE averages just above ``MSE_ALARM`` but falls below it for up to about 1,500 symbols on every turn, so a dwell of consecutive symbols never completes. No retrain came within 100,000 symbols on 7 of 9 seeds.
+     - Cable swapped from 100 m to 10 m in TRACK with a locked cell. The timing detector keeps the bias of the 100 m preset, finds no lock point and slews the phase through a symbol about every 2,000 symbols, so about 8 % of the decisions are wrong. The MSE averages just above ``MSE_ALARM`` but falls below it for up to about 2,500 symbols on every turn, so a dwell of consecutive symbols never completes. No retrain came within 100,000 symbols on 7 of 9 seeds.
      - The alarm count starts at the first symbol above ``MSE_ALARM`` and runs on through dips. Only ``ALARM_RELEASE`` consecutive symbols at or below the threshold (reset 4,096) return it to 0, so a retrain comes at most ``ALARM_DWELL`` symbols after the first rise unless the link recovers.
      - ``top/tone_cable_swap`` and ``_s2`` to ``_s9``, ``top/retrain_alarm_10m``, ``top/retrain_noise_10m``, sequencer proof

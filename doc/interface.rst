@@ -216,13 +216,14 @@ comes at most ``ALARM_DWELL`` symbols after the MSE first rises above
 The release lets short dips of the MSE pass, because a link can be broken
 while its MSE falls below the alarm for a while. A cable swapped for a much
 shorter one in TRACK leaves the timing detector with the bias of the old
-preset and no lock point, so the loop turns the phase at its full slew
-through a whole symbol about every 2,000 symbols. About 8 % of the decisions
-are then wrong, the MSE averages just above ``MSE_ALARM``, and it dips below
-for up to about 1,500 symbols whenever the phase passes the good region. The
-reset value of 4,096 symbols outlasts such a dip, and a link that has
-cancelled a new radio or recovered in any other way stays below the alarm
-long enough to clear the count.
+preset and no lock point, so the loop turns the phase at the full slew of the
+limiter, through a whole symbol every 128 · ``TR_LIMIT.INTERVAL`` symbols
+(2,048 with the reset value). About 8 % of the decisions are then wrong, the
+MSE averages just above ``MSE_ALARM``, and it dips below for up to about
+2,500 symbols whenever the phase passes the good region. The reset value of
+``ALARM_RELEASE`` is twice that turn, and a link that has cancelled a new
+radio or recovered in any other way stays below the alarm long enough to
+clear the count.
 ``lock`` and the state events change in the first cycle of the new state. A
 retrain takes its class from the current gain code and starts a new round of
 four classes. The cable
