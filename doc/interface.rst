@@ -200,6 +200,12 @@ MANUAL, IDLE         ``CTRL.MANUAL`` cleared.
 A dwell counts consecutive symbols for which the condition holds, and the
 transition is taken at the end of the Nth such symbol. A dwell or timeout of 0
 acts as 1. The counters restart on every state entry and every preset load.
+``lock`` and the state events change in the first cycle of the new state. A
+retrain takes its class from the current gain code and starts a new round of
+four classes. The cable
+class is 0 when the settled gain code is below ``PRESET_CLASS.GAIN1``, 1 below
+``GAIN2``, 2 below ``GAIN3`` and 3 otherwise, unless ``PRESET_CLASS.FORCE``
+selects ``PRESET_CLASS.CLASS``.
 
 The retrain uses an alarm count in place of a plain dwell. The count starts
 with the first symbol of TRACK whose MSE is above ``MSE_ALARM`` and then
@@ -224,12 +230,6 @@ MSE averages just above ``MSE_ALARM``, and it dips below for up to about
 ``ALARM_RELEASE`` is twice that turn, and a link that has cancelled a new
 radio or recovered in any other way stays below the alarm long enough to
 clear the count.
-``lock`` and the state events change in the first cycle of the new state. A
-retrain takes its class from the current gain code and starts a new round of
-four classes. The cable
-class is 0 when the settled gain code is below ``PRESET_CLASS.GAIN1``, 1 below
-``GAIN2``, 2 below ``GAIN3`` and 3 otherwise, unless ``PRESET_CLASS.FORCE``
-selects ``PRESET_CLASS.CLASS``.
 
 FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
 ``CTRL.FREEZE`` is 1, while a long run is flagged or in its hold-off, and while
