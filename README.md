@@ -97,7 +97,7 @@ reset configuration, pruning and decimation included.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.85 dB against a bound of -23.98 dB (0.13 dB over) with every tap live; -23.84 dB against -23.94 dB (0.10 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 30.3 to 41.7 dB for each tone on 15 of 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. `top/tone_target_100m_p200` misses the target (see the known issues) | `make test`: `top/tone_target_*` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.7 to 41.9 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 63 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), one run on each other cable, and a second seed at 1 m, +200 ppm and amplitude 105 %. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
 | 8 ns at the ASAP7 slow corner | 75,560 cells, 9,966.9 um², worst setup slack +204.3 ps (the word of tone cell 0 through the crossing verdict into the drift register of cell 1), no memory over 4,096 bits | `make synth` |
@@ -193,8 +193,6 @@ test misses is named in its row.
 | `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/tone_dc_500k_c200k_100m_s5`, in the simulator only | Near-DC corner case missed in the simulator. Bin 1 is handed over only 29,775 symbols after keying, so the tone is 10.3 dB down at 40,000 symbols and 17.5 dB after, with one wrong decision. In Verilator the same seed gets bin 1 at 5,226 symbols and passes. The ADC samples of the two simulators part at the end of the first long run, 1,093 symbols after keying, while every output of the design is still the same, so the testbench drives the two simulators differently from there. |
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
-| `top/tone_cable_swap` | On its committed seed the swap from 100 m to 10 m brings no retrain within 100,000 symbols. The scan agrees with the scan model on all 38 scans, and the 13 spurious bins that it hands to the free cell after the swap are each freed again. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
-| Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
