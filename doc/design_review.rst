@@ -185,3 +185,8 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - Two tones crossing at 20 kHz/ms each way, both cells locked. Closer than twice the weight's bandwidth (77.7 kHz) each weight follows the other tone's beat at more than -7 dB, and the tracking PLL, whose natural frequency is close to that bandwidth, reads the beat as phase error. The PLLs trade the tones, and outside the crossing window a tone is left 12 to 23 dB down, with decision errors on some seeds.
      - Between ``RFI_DUP_DIST`` and ``RFI_CROSS.DISTANCE`` (77.7 kHz) both tracking cells run a crossing gear: PLL shifts 4 larger than in tracking, and the frequency turned every symbol by the drift that each cell learned in tracking while the other cell was far. Each cell stays on its own tone. Within ``RFI_DUP_DIST`` the tracking gear returns, so a cell whose tone was removed at the crossing joins the other one and the duplicate rule frees it.
      - ``top/tone_cross_*``, ``top/tone_cross_unkey``, the tone cell proof of ``make formal``
+   * - R22
+     - high
+     - Two tones that cross at 5 kHz/ms between them, or one still and one at 20 kHz/ms, stay within ``RFI_DUP_DIST`` far longer than ``RFI_DUP_DWELL``, so the duplicate rule frees a cell mid-crossing. The remaining weight cannot follow both tones once they separate, and 7 to 9,695 decisions are wrong until a scan hands the second tone back. At 20 kHz/ms each way the two narrow PLLs read each other's beat near the centre and merge, with the same result.
+     - Each cell measures the slope of its word over 2^16 tracking symbols. Two tracking cells with valid slopes coast from ``RFI_CROSS.DISTANCE``/4 apart until they are ``RFI_CROSS.DISTANCE``/2 apart, and a coasting cell holds its PLL and turns its frequency by its slope. The duplicate rule waits for a predicted travel of 4 · ``RFI_DUP_DIST`` (at most 16 dwells), and the release count holds within 4 · ``RFI_DUP_DIST``. A tone removed at the crossing is released by its weight, later than the duplicate dwell.
+     - ``top/tone_cross_*``, ``top/tone_crossing``, ``top/tone_duplicate``

@@ -839,8 +839,8 @@ on every return to pull-in, so a weight that rises again must be confirmed
 again. The reported lock rises while the flag is set and \|w\|² reaches 9/8 of
 ``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. The
 cell is freed when \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
-symbols, and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols of
-pull-in is freed.
+symbols (see Crossing gear for cells that coast), and a cell still in pull-in
+after ``RFI_PULLIN_TIMEOUT`` symbols of pull-in is freed.
 
 The reset values follow from the weight's noise floor at the tracking step.
 Without a tone the tracking weight is driven by the gradient's noise alone,
@@ -868,58 +868,94 @@ Duplicates and crossing tones
 
 When both cells run and their words stay within ``RFI_DUP_DIST`` of each
 other for ``RFI_DUP_DWELL`` consecutive symbols, the cell with the smaller
-\|w\|² is freed (cell 1 on a tie). The rule uses no history of the cells.
+\|w\|² is freed (cell 1 on a tie). Two cells that are passing each other
+(see Crossing gear) are exempt for as long as their slopes say that the words
+are still crossing. For such a pair the rule also waits until the sum of
+\|c0 - c1\| over the symbols within ``RFI_DUP_DIST`` reaches 4 ·
+``RFI_DUP_DIST``, or until 16 · ``RFI_DUP_DWELL`` symbols have passed, where
+c0 and c1 are the slopes of the two words. Both counts restart whenever the
+words are farther apart than ``RFI_DUP_DIST``.
 
 The distance is the beat that one cell's weight follows at the tracking step
 with at most 25 dB of residual. A component of e(n) that rotates at Ω rad per
 symbol against the cell's oscillator is left by the tracking weight at
 \|1 - H\| = Ω / sqrt(Ω² + 2^-2(W_TRACK+1)). A residual of 25 dB (0.0562)
 gives Ω = 0.0563 · 2^-(W_TRACK+1), which is 293 LSB of the frequency word
-(2.19 kHz) at W_TRACK = 8. Two cells this close share the tones between them,
-and the cell that stays cancels both to 25 dB, so freeing the weaker cell
-loses nothing. Farther apart both cells stay, whether they hold two tones or
-one of them holds no tone. A cell without a tone of its own sees only the
-residual that the other cell leaves, so its weight decays and it is freed by
-the release rule.
+(2.19 kHz) at W_TRACK = 8. Two cells this close on one tone share it, and
+the cell that stays cancels it to 25 dB, so freeing the weaker cell loses
+nothing. Farther apart both cells stay, whether they hold two tones or one of
+them holds no tone. A cell without a tone of its own sees only the residual
+that the other cell leaves, so its weight decays and it is freed by the
+release rule.
 
-``RFI_DUP_DWELL`` (reset value 16,384 symbols) is longer than two tones that
-cross at the requirement's drift, 20 kHz/ms each way, stay within
-``RFI_DUP_DIST`` of each other (13,644 symbols), so such a crossing keeps both
-cells. It is short enough that two cells on one tone, for example one tone
-handed to both or a tone unkeyed while the cells crossed, are resolved and the
-freed cell can take a new tone within the 40,000-symbol target. In a slower
-crossing the weaker cell is freed while the tones are within
-``RFI_DUP_DIST``, the other cell cancels both, and the scan hands the second
-tone to the freed cell again as the tones separate.
+``RFI_DUP_DWELL`` (reset value 16,384 symbols) is short enough that two cells
+on one tone, for example one tone handed to both, are resolved and the freed
+cell can take a new tone within the 40,000-symbol target. A cell that was
+just handed a tone has no slope yet, so such a pair is never exempt. Two
+tones that cross at 5 kHz/ms between them stay within ``RFI_DUP_DIST`` of
+each other for about 110,000 symbols. Freeing a cell there would leave the
+second tone uncancelled as the tones separate, until a scan and a pull-in
+hand it back, and decisions would be wrong meanwhile. Passing cells coast
+apart by exactly their slopes, so their words leave ``RFI_DUP_DIST`` after a
+predicted travel of 2 · ``RFI_DUP_DIST`` at most. The factor of two above
+that covers the error of the slopes. Two cells on one tone have nearly equal
+slopes and would wait for the 16 dwells.
 
 Crossing gear
 ~~~~~~~~~~~~~
 
 While both cells are in their tracking gear and their words are less than
 ``RFI_CROSS.DISTANCE`` apart but more than ``RFI_DUP_DIST``, both run in the
-crossing gear. The weight adapts as in tracking. The PLL steps the phase by
-D · 2^-KP and the frequency by D · 2^-KI cycles per symbol, with KP and KI
-from ``RFI_CROSS_PLL``, and the frequency also turns by the cell's drift d in
-every symbol that the cell runs. At ``RFI_DUP_DIST`` or closer the cells run
-their tracking gear.
+crossing gear unless they coast. The weight adapts as in tracking. The PLL
+steps the phase by D · 2^-KP and the frequency by D · 2^-KI cycles per symbol,
+with KP and KI from ``RFI_CROSS_PLL``, and the frequency also turns by the
+cell's drift d in every symbol that the cell runs. At ``RFI_DUP_DIST`` or
+closer the cells run their tracking gear unless they coast.
 
 The drift is the average frequency step of the cell's PLL. Each tracking
 update with the frequency step s sets d ← d + 2^-DRIFT · (s - d), and each
 crossing gear update sets d ← d + 2^-DRIFT · s, with DRIFT from
 ``RFI_CROSS_PLL``. The drift holds while both cells track with their words
 closer than ``RFI_CROSS.DISTANCE`` outside the crossing gear, and a handover
-clears it. Each condition takes effect in the cycle after the words or the
-gears change.
+clears it.
+
+Each cell also measures the slope c of its word, as the change of its
+frequency register over a block of 2^16 symbols in its tracking gear. The
+first block after the cell enters its tracking gear holds the PLL's settling
+and is discarded, so the slope is valid from the end of the second block.
+Whenever the cell leaves its tracking gear the slope becomes invalid and the
+blocks start again. The slope is far steadier than the drift, which follows
+the PLL's own jitter over only 2^DRIFT updates.
+
+Two cells in their tracking gear with valid slopes are passing each other
+while the duplicate rule exempts them. They coast once their words are
+closer than ``RFI_CROSS.DISTANCE``/4 (2,607 LSB, 19.4 kHz), and they go on
+coasting until the words are ``RFI_CROSS.DISTANCE``/2 apart or the pair stops
+passing. A coasting cell holds its PLL, so it takes no phase or frequency
+step and its drift holds, and its frequency turns by its slope c in every
+symbol. Its weight adapts as in tracking. While the coasting words are
+within 4 · ``RFI_DUP_DIST`` of each other, a symbol with \|w\|² below
+``RFI_REL_THR`` does not count toward the release dwell.
+
+The verdicts on the distance between the words are registered, so they take
+effect in the second cycle after the words change. The verdicts on the gears
+take effect in the cycle after the gears change.
 
 Two cells closer than ``RFI_CROSS.DISTANCE`` share both tones. Each weight
 follows the other tone's beat with β / sqrt(Ω² + β²) of its amplitude,
 β = 2^-(W_TRACK+1), which is more than -7 dB, and the tracking PLL, whose
 natural frequency sqrt(π · 2^-KI_TRACK) is 1.7·10^-3 rad per symbol, close to
 β, reads that beat as phase error. Without the crossing gear the cells trade
-tones and can come out between them. Within ``RFI_DUP_DIST`` one weight
-follows both tones to 25 dB, so the tracking gear costs nothing there, and a
-cell whose tone was removed at the crossing joins the other cell and is
-freed by the duplicate rule. The reset values follow from these bandwidths:
+tones and can come out between them. The narrow PLL of the crossing gear
+holds each cell on its own tone down to about 15 kHz. Closer than that the
+beat comes within a few times the narrow loop's natural frequency at -1 dB
+or more, the loop reads it, and the drifts and the words wander until the
+cells merge. Coasting carries each word through the centre on its slope
+instead, with an error of a few hundred LSB at the slowest crossing, which
+the weight absorbs. Within 4 · ``RFI_DUP_DIST`` the two regressors are nearly
+the same, the split of the tones between the weights is free, and one weight
+can fall below ``RFI_REL_THR`` while the pair cancels both tones. The reset
+values follow from these bandwidths:
 
 - ``RFI_CROSS.DISTANCE`` is 2^(24-W_TRACK)/(2π) = 10,430 LSB (77.7 kHz), twice
   the weight's bandwidth, where the other tone's beat is 7 dB below the
@@ -940,7 +976,9 @@ wrong. Inside the window both weights share both tones, and the suppression
 may dip below 25 dB for a while after the tones meet. The window lasts while
 the tones are closer than twice the tracking weight's bandwidth,
 2^-W_TRACK/(2π) cycles per symbol (77.7 kHz at W_TRACK = 8), and for 16,384
-symbols after they leave that distance.
+symbols after they leave that distance. When one of two passing tones is
+removed at the crossing, its cell coasts on and is freed by the release rule
+once its weight has decayed, which takes longer than ``RFI_DUP_DWELL``.
 
 Other events
 ~~~~~~~~~~~~
