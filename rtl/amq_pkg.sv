@@ -78,6 +78,7 @@ package amq_pkg;
   localparam int WEIGHT_W = 16;  // s3.12 per component
   localparam int WEIGHT_FRAC = 12;
   localparam int POWER_W = 16;  // |w|^2, U4.12
+  localparam int SLOPE_W = 24;  // word slope, 2^-16 LSB per symbol, saturated
 
   // Tone acquisition
   localparam int ACQ_BINS = 64;

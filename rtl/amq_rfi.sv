@@ -26,11 +26,11 @@ module amq_rfi
   logic                      hold;
   logic                      blind;
   logic                      free_all;
-  eq_t                       estimate        [          CELLS];
-  freq_t                     freq_word       [          CELLS];
-  weight_t                   weight_re       [          CELLS];
-  weight_t                   weight_im       [          CELLS];
-  logic        [POWER_W-1:0] power           [          CELLS];
+  eq_t                       estimate        [            CELLS];
+  freq_t                     freq_word       [            CELLS];
+  weight_t                   weight_re       [            CELLS];
+  weight_t                   weight_im       [            CELLS];
+  logic        [POWER_W-1:0] power           [            CELLS];
   logic        [  CELLS-1:0] busy;
   logic        [  CELLS-1:0] pullin;
   logic        [  CELLS-1:0] freezing;
@@ -43,6 +43,10 @@ module amq_rfi
   logic        [  CELLS-1:0] duplicate;
   logic                      pair_near;
   logic                      pair_merged;
+  logic                      pair_coast;
+  logic                      pair_shared;
+  logic signed [SLOPE_W-1:0] slope_rate      [            CELLS];
+  logic        [  CELLS-1:0] slope_valid;
 
   logic signed [  SUM_W-1:0] canceller_sum;
   logic                      canceller_high;
@@ -50,29 +54,29 @@ module amq_rfi
   eq_t                       canceller_value;
   eq_t                       canceller_delay [CANCELLER_DELAY-1];
   logic        [  CELLS-1:0] shadow;
-  eq_t                       excluded        [          CELLS];
-  eq_t                       excluded_delay  [          CELLS] [CANCELLER_DELAY-1];
-  logic signed [  SUM_W-1:0] view_sum        [          CELLS];
+  eq_t                       excluded        [            CELLS];
+  eq_t                       excluded_delay  [            CELLS] [CANCELLER_DELAY-1];
+  logic signed [  SUM_W-1:0] view_sum        [            CELLS];
   logic        [  CELLS-1:0] view_high;
   logic        [  CELLS-1:0] view_low;
-  eq_t                       view_value      [          CELLS];
-  eq_t                       canceller_view  [          CELLS];
+  eq_t                       view_value      [            CELLS];
+  eq_t                       canceller_view  [            CELLS];
 
   // Cell controls from the sequencer
-  assign hold           = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
-  assign blind          = ctrl.state == ST_BLIND;
-  assign free_all       = ctrl.cells_free || !regbus.cfg.rfi_en;
+  assign hold = (ctrl.state == ST_IDLE) || (ctrl.state == ST_AGC);
+  assign blind = ctrl.state == ST_BLIND;
+  assign free_all = ctrl.cells_free || !regbus.cfg.rfi_en;
 
   // A cell that pulls in during BLIND works beside the path. Its estimate is
   // kept out of v(n), because the noise of a pull-in weight on a spurious
   // peak would hold the blind start above its MSE threshold.
-  assign shadow         = blind ? pullin : '0;
+  assign shadow = blind ? pullin : '0;
 
   // Subtract the estimates in the path and saturate
   assign canceller_sum  = SUM_W'(eq_in.data) - (shadow[0] ? '0 : SUM_W'(estimate[0])) -
       (shadow[1] ? '0 : SUM_W'(estimate[1]));
   assign canceller_high = canceller_sum > SUM_W'(EQ_MAX);
-  assign canceller_low  = canceller_sum < SUM_W'(EQ_MIN);
+  assign canceller_low = canceller_sum < SUM_W'(EQ_MIN);
 
   always_comb begin
     if (canceller_high) canceller_value = EQ_MAX;
@@ -98,14 +102,14 @@ module amq_rfi
     if (!rst_n) begin
       for (int k = 0; k < CANCELLER_DELAY - 1; k++) canceller_delay[k] <= '0;
       for (int n = 0; n < CELLS; n++)
-        for (int k = 0; k < CANCELLER_DELAY - 1; k++) excluded_delay[n][k] <= '0;
+      for (int k = 0; k < CANCELLER_DELAY - 1; k++) excluded_delay[n][k] <= '0;
     end else if (|running) begin
       canceller_delay[0] <= eq_out.data;
       for (int k = 1; k < CANCELLER_DELAY - 1; k++) canceller_delay[k] <= canceller_delay[k-1];
       for (int n = 0; n < CELLS; n++) begin
         excluded_delay[n][0] <= excluded[n];
         for (int k = 1; k < CANCELLER_DELAY - 1; k++)
-          excluded_delay[n][k] <= excluded_delay[n][k-1];
+        excluded_delay[n][k] <= excluded_delay[n][k-1];
       end
     end
   end
@@ -142,6 +146,8 @@ module amq_rfi
         .duplicate    (duplicate[index]),
         .pair_near    (pair_near),
         .pair_merged  (pair_merged),
+        .pair_coast   (pair_coast),
+        .pair_shared  (pair_shared),
         .canceller_out(canceller_view[index]),
         .slicer_error (dec.error),
         .level        (dec.level),
@@ -159,7 +165,9 @@ module amq_rfi
         .lock         (lock[index]),
         .acquired     (acquired[index]),
         .lost         (lost[index]),
-        .clip         (cell_clip[index])
+        .clip         (cell_clip[index]),
+        .slope_rate   (slope_rate[index]),
+        .slope_valid  (slope_valid[index])
     );
 
     assign regbus.tone_freq[index]      = freq_word[index];
@@ -180,9 +188,13 @@ module amq_rfi
       .track      (track),
       .freq_word  (freq_word),
       .power      (power),
+      .slope_rate (slope_rate),
+      .slope_valid(slope_valid),
       .duplicate  (duplicate),
       .pair_near  (pair_near),
-      .pair_merged(pair_merged)
+      .pair_merged(pair_merged),
+      .pair_coast (pair_coast),
+      .pair_shared(pair_shared)
   );
 
   // Pull-ins in BLIND never freeze the equalizer. The error of a preset that

@@ -3,38 +3,42 @@
 module amq_rfi_cell
   import amq_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // The cell reads only the tone fields of the configuration
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                  cfg,
+    input  cfg_t                      cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  free_all,
-    input  logic                  hold,
-    input  logic                  preset_load,
-    input  logic                  handover,
-    input  freq_t                 handover_freq,
-    input  logic                  duplicate,
-    input  logic                  pair_near,
-    input  logic                  pair_merged,
-    input  eq_t                   canceller_out,
-    input  eq_t                   slicer_error,
-    input  level_t                level,
-    input  logic                  adapt_ok,
-    input  logic                  run_active,
-    output eq_t                   estimate,
-    output freq_t                 freq_word,
-    output weight_t               weight_re,
-    output weight_t               weight_im,
-    output logic    [POWER_W-1:0] power,
-    output logic                  busy,
-    output logic                  pullin,
-    output logic                  freezing,
-    output logic                  track,
-    output logic                  lock,
-    output logic                  acquired,
-    output logic                  lost,
-    output logic                  clip
+    input  logic                      free_all,
+    input  logic                      hold,
+    input  logic                      preset_load,
+    input  logic                      handover,
+    input  freq_t                     handover_freq,
+    input  logic                      duplicate,
+    input  logic                      pair_near,
+    input  logic                      pair_merged,
+    input  logic                      pair_coast,
+    input  logic                      pair_shared,
+    input  eq_t                       canceller_out,
+    input  eq_t                       slicer_error,
+    input  level_t                    level,
+    input  logic                      adapt_ok,
+    input  logic                      run_active,
+    output eq_t                       estimate,
+    output freq_t                     freq_word,
+    output weight_t                   weight_re,
+    output weight_t                   weight_im,
+    output logic        [POWER_W-1:0] power,
+    output logic                      busy,
+    output logic                      pullin,
+    output logic                      freezing,
+    output logic                      track,
+    output logic                      lock,
+    output logic                      acquired,
+    output logic                      lost,
+    output logic                      clip,
+    output logic signed [SLOPE_W-1:0] slope_rate,
+    output logic                      slope_valid
 );
 
   typedef enum logic [1:0] {
@@ -102,6 +106,7 @@ module amq_rfi_cell
   logic                               start_pullin;
   logic                               take_handover;
   logic                               crossing;
+  logic                               coasting;
   logic        [         SHIFT_W-1:0] kp_shift;
   logic        [         SHIFT_W-1:0] ki_shift;
 
@@ -194,7 +199,7 @@ module amq_rfi_cell
 
   // Cell state
   assign take_handover = handover && !free_all;
-  assign faint = power < cfg.rfi_rel_thr;
+  assign faint = (power < cfg.rfi_rel_thr) && !(pair_shared && tracking);
   assign detected = power >= cfg.rfi_det_thr;
   assign pullin_expired = (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_pullin_timeout);
   assign released = faint && (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_rel_dwell);
@@ -267,6 +272,13 @@ module amq_rfi_cell
   // gear returns, so a cell whose tone is gone joins the other one.
   assign crossing = pair_near && !pair_merged && tracking && !flush;
 
+  // Cells that pass through each other coast on their measured slopes with
+  // the PLL held, because closer than a quarter of the crossing distance the
+  // narrow PLL reads the other tone's beat and the words merge. Within four
+  // duplicate distances the weights share both tones and either may fall
+  // below the release threshold for a while, so the release count holds.
+  assign coasting = pair_coast && tracking && !flush;
+
   always_comb begin
     if (detector_track) begin
       kp_shift = cfg.pll_kp_track;
@@ -289,7 +301,7 @@ module amq_rfi_cell
       .run           (running),
       .load          (state == CELL_FREE && take_handover),
       .load_freq     (handover_freq),
-      .correct       (detector_valid && running && !flush && !paused),
+      .correct       (detector_valid && running && !flush && !paused && !coasting),
       .detector      (detector),
       .kp_shift      (kp_shift),
       .ki_shift      (ki_shift),
@@ -297,9 +309,13 @@ module amq_rfi_cell
       .ki_shift_cross(cfg.pll_ki_cross),
       .learn         (detector_track && tracking && (crossing || !pair_near)),
       .crossing      (crossing),
+      .coast         (coasting),
+      .measure       (tracking && !flush),
       .drift_shift   (cfg.rfi_drift_shift),
       .phase_out     (phase),
       .freq_word     (freq_word),
+      .slope_rate    (slope_rate),
+      .slope_valid   (slope_valid),
       .clip          (nco_clip)
   );
 

@@ -3,39 +3,107 @@
 module amq_rfi_pair
   import amq_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic  [       15:0] dup_dist,
-    input  logic  [DWELL_W-1:0] dup_dwell,
-    input  logic  [       15:0] cross_dist,
-    input  logic  [  CELLS-1:0] running,
-    input  logic  [  CELLS-1:0] track,
-    input  freq_t               freq_word  [CELLS],
-    input  logic  [POWER_W-1:0] power      [CELLS],
-    output logic  [  CELLS-1:0] duplicate,
-    output logic                pair_near,
-    output logic                pair_merged
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic        [       15:0] dup_dist,
+    input  logic        [DWELL_W-1:0] dup_dwell,
+    input  logic        [       15:0] cross_dist,
+    input  logic        [  CELLS-1:0] running,
+    input  logic        [  CELLS-1:0] track,
+    input  freq_t                     freq_word  [CELLS],
+    input  logic        [POWER_W-1:0] power      [CELLS],
+    input  logic signed [SLOPE_W-1:0] slope_rate [CELLS],
+    input  logic        [  CELLS-1:0] slope_valid,
+    output logic        [  CELLS-1:0] duplicate,
+    output logic                      pair_near,
+    output logic                      pair_merged,
+    output logic                      pair_coast,
+    output logic                      pair_shared
 );
 
-  freq_t               distance;
-  logic                close;
-  logic  [DWELL_W-1:0] count;
-  logic  [  DWELL_W:0] count_next;
-  logic                fire;
+  // Travel is counted in 2^-16 word LSB, the unit of the slope per symbol
+  localparam int TRAVEL_W = 36;
+  localparam int TRAVEL_SHIFT = 18;
+  localparam int HOLD_W = DWELL_W + 4;
 
-  // Distance between the frequency words
+  freq_t                      distance;
+  logic                       near;
+  logic                       merged;
+  logic                       coast_zone;
+  logic                       shared_zone;
+  logic                       close;
+  logic        [ DWELL_W-1:0] count;
+  logic        [   DWELL_W:0] count_next;
+  logic                       fire;
+  logic signed [   SLOPE_W:0] slope_difference;
+  logic        [   SLOPE_W:0] rate;
+  logic        [TRAVEL_W-1:0] travel;
+  logic        [  TRAVEL_W:0] travel_next;
+  logic        [TRAVEL_W-1:0] travel_limit;
+  logic                       passing;
+
+  // Register the verdicts on the words, so that they leave flops and do not
+  // stack a comparison of both words on the oscillator's adders
   assign distance = (freq_word[0] >= freq_word[1]) ? freq_word[0] - freq_word[1] :
       freq_word[1] - freq_word[0];
-  assign close = (&running) && (distance <= NCO_W'(dup_dist));
 
-  // Both tracking cells run the crossing gear while their words are near,
-  // unless they are as close as duplicates
-  assign pair_near = (&track) && (distance < NCO_W'(cross_dist));
-  assign pair_merged = distance <= NCO_W'(dup_dist);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      near        <= 1'b0;
+      merged      <= 1'b0;
+      coast_zone  <= 1'b0;
+      shared_zone <= 1'b0;
+    end else begin
+      near <= distance < NCO_W'(cross_dist);
+      merged <= distance <= NCO_W'(dup_dist);
+      shared_zone <= distance < (NCO_W'(dup_dist) << 2);
+      coast_zone <= (distance < NCO_W'(cross_dist >> 2)) ||
+          (coast_zone && passing && (distance < NCO_W'(cross_dist >> 1)));
+    end
+  end
+
+  // Both tracking cells run the crossing gear while their words are near
+  assign pair_near = (&track) && near;
+  assign pair_merged = merged;
+  assign pair_coast = coast_zone && passing;
+  assign pair_shared = shared_zone && passing;
+  assign close = (&running) && merged;
+
+  // Relative slope of the two words
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slope_difference <= '0;
+      rate             <= '0;
+    end else begin
+      slope_difference <= (SLOPE_W + 1)'(slope_rate[0]) - (SLOPE_W + 1)'(slope_rate[1]);
+      rate <= slope_difference[SLOPE_W] ? unsigned'(-slope_difference) :
+          unsigned'(slope_difference);
+    end
+  end
+
+  // Sum the travel that the slopes predict while the words are close
+  assign travel_next  = (TRAVEL_W + 1)'(travel) + (TRAVEL_W + 1)'(rate);
+  assign travel_limit = TRAVEL_W'(dup_dist) << TRAVEL_SHIFT;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) travel <= '0;
+    else if (!close || fire) travel <= '0;
+    else travel <= travel_next[TRAVEL_W] ? '1 : travel_next[TRAVEL_W-1:0];
+  end
+
+  // Two tracking cells with measured slopes pass through each other until the
+  // slopes predict four duplicate distances of travel, and for at most 16
+  // dwells, because two cells on one tone have nearly equal slopes
+  always_ff @(posedge clk) begin
+    if (!rst_n) passing <= 1'b0;
+    else
+      passing <= (&track) && (&slope_valid) && (travel < travel_limit) &&
+          (HOLD_W'(count) < (HOLD_W'(dup_dwell) << 4));
+  end
 
   // Count symbols spent close together
   assign count_next = (DWELL_W + 1)'(count) + 1'b1;
-  assign fire = close && (count_next >= (DWELL_W + 1)'(dup_dwell));
+  assign fire = close && !passing && (count_next >= (DWELL_W + 1)'(dup_dwell));
 
   always_ff @(posedge clk) begin
     if (!rst_n) count <= '0;

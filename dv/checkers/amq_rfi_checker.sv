@@ -26,6 +26,8 @@ module amq_rfi_checker
     input logic                  run_active,
     input logic                  freezing,
     input logic                  crossing,
+    input logic                  coasting,
+    input logic                  pll_update,
     input logic                  merged,
     input logic                  drift_update,
     input logic    [       71:0] drift
@@ -90,6 +92,13 @@ module amq_rfi_checker
   a_merged_keeps_drift :
   assert property (@(posedge clk) disable iff (!rst_n) merged && track |=> $stable(drift));
 
+  // A coasting cell tracks and its PLL takes no step
+  a_coast_in_track :
+  assert property (@(posedge clk) disable iff (!rst_n) coasting |-> track);
+
+  a_coast_holds_pll :
+  assert property (@(posedge clk) disable iff (!rst_n) coasting |-> !pll_update);
+
   // Events mark the edges of the reported lock
   a_acquired_edge :
   assert property (@(posedge clk) disable iff (!rst_n) acquired == (lock && !$past(lock)));
@@ -123,6 +132,8 @@ bind amq_rfi_cell amq_rfi_checker u_rfi_checker (
     .run_active   (run_active),
     .freezing     (freezing),
     .crossing     (crossing),
+    .coasting     (coasting),
+    .pll_update   (u_nco.correct),
     .merged       (pair_near && pair_merged),
     .drift_update (u_nco.correct || u_nco.load),
     .drift        (72'(u_nco.drift))

@@ -14,6 +14,8 @@ module amq_rfi_cell_formal
     input logic duplicate,
     input logic pair_near,
     input logic pair_merged,
+    input logic pair_coast,
+    input logic pair_shared,
     input eq_t canceller_out,
     input eq_t slicer_error,
     input level_t level,
@@ -21,28 +23,30 @@ module amq_rfi_cell_formal
     input logic run_active
 );
 
-  eq_t                   estimate;
-  freq_t                 freq_word;
-  weight_t               weight_re;
-  weight_t               weight_im;
-  logic    [POWER_W-1:0] power;
-  logic                  busy;
-  logic                  pullin;
-  logic                  track;
-  logic                  freezing;
-  logic                  lock;
-  logic                  acquired;
-  logic                  lost;
-  logic                  clip;
-  logic    [POWER_W-1:0] threshold_last;
-  logic                  reset_seen;
-  logic                  held_last;
-  logic    [DWELL_W-1:0] count_last;
-  logic                  confirming_last;
-  logic                  update_last;
-  logic                  merged_last;
-  logic    [       71:0] drift_last;
-  logic                  unused_outputs;
+  eq_t                       estimate;
+  freq_t                     freq_word;
+  weight_t                   weight_re;
+  weight_t                   weight_im;
+  logic        [POWER_W-1:0] power;
+  logic                      busy;
+  logic                      pullin;
+  logic                      track;
+  logic                      freezing;
+  logic                      lock;
+  logic                      acquired;
+  logic                      lost;
+  logic                      clip;
+  logic signed [SLOPE_W-1:0] slope_rate;
+  logic                      slope_valid;
+  logic        [POWER_W-1:0] threshold_last;
+  logic                      reset_seen;
+  logic                      held_last;
+  logic        [DWELL_W-1:0] count_last;
+  logic                      confirming_last;
+  logic                      update_last;
+  logic                      merged_last;
+  logic        [       71:0] drift_last;
+  logic                      unused_outputs;
 
   amq_rfi_cell u_cell (
       .clk          (clk),
@@ -56,6 +60,8 @@ module amq_rfi_cell_formal
       .duplicate    (duplicate),
       .pair_near    (pair_near),
       .pair_merged  (pair_merged),
+      .pair_coast   (pair_coast),
+      .pair_shared  (pair_shared),
       .canceller_out(canceller_out),
       .slicer_error (slicer_error),
       .level        (level),
@@ -73,11 +79,13 @@ module amq_rfi_cell_formal
       .lock         (lock),
       .acquired     (acquired),
       .lost         (lost),
-      .clip         (clip)
+      .clip         (clip),
+      .slope_rate   (slope_rate),
+      .slope_valid  (slope_valid)
   );
 
   assign unused_outputs = ^{estimate, freq_word, weight_re, weight_im, busy, pullin, freezing,
-                            acquired, lost, clip};
+                            acquired, lost, clip, slope_rate, slope_valid};
 
   // Keep the threshold of the cycle in which lock was decided
   initial reset_seen = 1'b0;
@@ -109,7 +117,12 @@ module amq_rfi_cell_formal
       // PLL update or a handover, never while the cells are merged
       assert (!u_cell.crossing || track);
       assert (update_last || (72'(u_cell.u_nco.drift) == drift_last));
-      assert (!merged_last || (72'(u_cell.u_nco.drift) == drift_last));
+            assert (!merged_last || (72'(u_cell.u_nco.drift) == drift_last));
+
+      // A coasting cell tracks and takes no PLL step
+      assert (!u_cell.coasting || track);
+      assert (!u_cell.coasting || !u_cell.u_nco.correct);
+
 
       // The dwell counts only tracking updates at or above the threshold
       assert (u_cell.u_lock.confirm_count == '0 || u_cell.u_lock.confirm_count == count_last ||

@@ -16,35 +16,39 @@ module tb;
   localparam int EQ_MIN_CODE = -(2 ** (EQ_W - 1));
   localparam int CLIP_JUMP = 2 ** (EQ_W - 1);
 
-  logic                  clk;
-  logic                  rst_n;
-  cfg_t                  cfg;
-  logic                  free_all;
-  logic                  hold;
-  logic                  preset_load;
-  logic                  handover;
-  freq_t                 handover_freq;
-  logic                  duplicate;
-  logic                  pair_near;
-  logic                  pair_merged;
-  eq_t                   canceller_out;
-  eq_t                   slicer_error;
-  level_t                level;
-  logic                  adapt_ok;
-  logic                  run_active;
-  eq_t                   estimate;
-  freq_t                 freq_word;
-  weight_t               weight_re;
-  weight_t               weight_im;
-  logic    [POWER_W-1:0] power;
-  logic                  busy;
-  logic                  pullin;
-  logic                  track;
-  logic                  freezing;
-  logic                  lock;
-  logic                  acquired;
-  logic                  lost;
-  logic                  clip;
+  logic                      clk;
+  logic                      rst_n;
+  cfg_t                      cfg;
+  logic                      free_all;
+  logic                      hold;
+  logic                      preset_load;
+  logic                      handover;
+  freq_t                     handover_freq;
+  logic                      duplicate;
+  logic                      pair_near;
+  logic                      pair_merged;
+  logic                      pair_coast;
+  logic                      pair_shared;
+  logic signed [SLOPE_W-1:0] slope_rate;
+  logic                      slope_valid;
+  eq_t                       canceller_out;
+  eq_t                       slicer_error;
+  level_t                    level;
+  logic                      adapt_ok;
+  logic                      run_active;
+  eq_t                       estimate;
+  freq_t                     freq_word;
+  weight_t                   weight_re;
+  weight_t                   weight_im;
+  logic        [POWER_W-1:0] power;
+  logic                      busy;
+  logic                      pullin;
+  logic                      track;
+  logic                      freezing;
+  logic                      lock;
+  logic                      acquired;
+  logic                      lost;
+  logic                      clip;
 
   amq_rfi_cell dut (
       .clk          (clk),
@@ -58,6 +62,8 @@ module tb;
       .duplicate    (duplicate),
       .pair_near    (pair_near),
       .pair_merged  (pair_merged),
+      .pair_coast   (pair_coast),
+      .pair_shared  (pair_shared),
       .canceller_out(canceller_out),
       .slicer_error (slicer_error),
       .level        (level),
@@ -75,7 +81,9 @@ module tb;
       .lock         (lock),
       .acquired     (acquired),
       .lost         (lost),
-      .clip         (clip)
+      .clip         (clip),
+      .slope_rate   (slope_rate),
+      .slope_valid  (slope_valid)
   );
 
   initial clk = 1'b0;
@@ -256,6 +264,8 @@ module tb;
     duplicate = 1'b0;
     pair_near = 1'b0;
     pair_merged = 1'b0;
+    pair_coast = 1'b0;
+    pair_shared = 1'b0;
     canceller_out = '0;
     slicer_error = '0;
     adapt_ok = 1'b1;
@@ -384,6 +394,50 @@ module tb;
     expect_true(worst < 512.0, "design follows the drift within 512 LSB in the crossing gear");
     expect_true(design_db >= 25.0, "tone suppressed by 25 dB in the crossing gear");
     expect_true(lock && lost_events == 0, "lock held in the crossing gear");
+  endtask
+
+  // Coast on the measured slope with the PLL held, as two passing cells do
+  task automatic test_coast();
+    int  design_at;
+    int  model_at;
+    int  engaged;
+    int  corrections;
+    real expected;
+    real worst;
+    real design_db;
+    start_test(0.25, 20.3 * BIN, DRIFT, 0.02);
+    give_bin(20);
+    wait_track(16384, design_at, model_at);
+    run(2 * 65536 + 4096);
+    expected = DRIFT * WORD * 65536.0;
+    $display("  slope %0d, expected %0.0f (2^-16 LSB per symbol), valid %0b", slope_rate, expected,
+             slope_valid);
+    expect_true(slope_valid, "slope valid after two blocks of tracking");
+    expect_true(real'(slope_rate) > 0.9 * expected && real'(slope_rate) < 1.1 * expected,
+                "slope within 10 % of the tone's drift");
+    pair_coast = 1'b1;
+    pair_shared = 1'b1;
+    engaged = 0;
+    corrections = 0;
+    worst = 0.0;
+    for (int n = 0; n < 40000; n++) begin
+      if (n == 20000) clear_measure();
+      step();
+      if (dut.coasting) engaged++;
+      if (dut.u_nco.correct) corrections++;
+      if (word_error() > worst) worst = word_error();
+      if (-word_error() > worst) worst = -word_error();
+    end
+    design_db   = to_db(tone_power / design_residual);
+    pair_coast  = 1'b0;
+    pair_shared = 1'b0;
+    $display("  coast: %0d of 40000 symbols, %0d PLL steps, worst word error %0.1f LSB, %0.1f dB",
+             engaged, corrections, worst, design_db);
+    expect_true(engaged == 40000, "coast engaged on every symbol");
+    expect_true(corrections == 0, "no PLL step while coasting");
+    expect_true(worst < 512.0, "word follows the tone within 512 LSB on its slope");
+    expect_true(design_db >= 25.0, "tone suppressed by 25 dB while coasting");
+    expect_true(lock && lost_events == 0, "lock held while coasting");
   endtask
 
   // Suppression against the model, at the weakest and the strongest target level
@@ -621,8 +675,14 @@ module tb;
       step();
       if (lock) locked_at = symbol;
       if (symbol % 1000 == 0)
-        $display("    %0d: busy %0b track %0b power %0d word error %0.1f", symbol, busy, track,
-                 power, word_error());
+        $display(
+            "    %0d: busy %0b track %0b power %0d word error %0.1f",
+            symbol,
+            busy,
+            track,
+            power,
+            word_error()
+        );
       if (!busy) give_bin(27);
     end
     $display("  tone at 40 LSB of |w|^2: lock at %0d, power %0d", locked_at, power);
@@ -651,6 +711,7 @@ module tb;
       "weak": test_weak();
       "clip": test_clip();
       "cross_gear": test_cross_gear();
+      "coast": test_coast();
       default: begin
         $display("  unknown test %s", name);
         failures++;
@@ -660,7 +721,7 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[13] = '{
+  localparam string TESTS[14] = '{
       "pullin",
       "drift",
       "suppression",
@@ -673,7 +734,8 @@ module tb;
       "freeze",
       "weak",
       "clip",
-      "cross_gear"
+      "cross_gear",
+      "coast"
   };
 
   initial begin
