@@ -190,11 +190,17 @@ Tone cancellation
     uncancelled. Two tracking cells closer than twice the weight's bandwidth
     share both tones, and each weight follows the other tone's beat. Their
     PLLs then narrow to a quarter of their tracking bandwidth and turn the
-    frequency by the drift each learned in tracking, so that neither reads
-    the other tone's beat as its own phase error and each leaves the crossing
-    on its own tone. As close as duplicates the tracking gear returns, so a
-    cell whose tone was removed at the crossing joins the other cell and the
-    duplicate rule frees it. A pull-in pauses while the front end flags a long run, and it
+    frequency by the drift each learned in tracking, so that neither reads the other tone's beat as its own phase error.
+    Closer than about 19 kHz even the narrow loop would read the beat, so
+    cells that have measured the slope of their words hold their PLLs and
+    coast through the centre on that slope. The slope is the change of the
+    word over 65,536 tracking symbols, taken from the second such block on,
+    and far steadier than the drift. The
+    duplicate rule leaves such a pair alone until the slopes say that the
+    words should have passed, because freeing a cell in a slow crossing
+    leaves the second tone uncancelled while the tones separate. A cell whose
+    tone was removed at the crossing coasts on and is released once its
+    weight has decayed. A pull-in pauses while the front end flags a long run, and it
     freezes the equalizer for a bounded time only. During the blind start a
     pull-in runs beside the path, so a spurious peak costs the equalizer
     neither time nor noise. The scan waits for such a pull-in to end, because
