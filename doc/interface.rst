@@ -929,9 +929,9 @@ the PLL's own jitter over only 2^DRIFT updates.
 
 Two cells in their tracking gear with valid slopes are passing each other
 while the duplicate rule exempts them. They coast once their words are
-closer than ``RFI_CROSS.DISTANCE``/4 (2,607 LSB, 19.4 kHz), and they go on
-coasting until the words are ``RFI_CROSS.DISTANCE``/2 apart or the pair stops
-passing. A coasting cell holds its PLL, so it takes no phase or frequency
+closer than ``RFI_CROSS.DISTANCE``/4 (2,607 LSB or 19.4 kHz at the reset
+value), and they go on coasting until the words are
+``RFI_CROSS.DISTANCE``/2 apart or the pair stops passing. A coasting cell holds its PLL, so it takes no phase or frequency
 step and its drift holds, and its frequency turns by its slope c in every
 symbol. Its weight adapts as in tracking. While the coasting words are
 within 4 · ``RFI_DUP_DIST`` of each other, a symbol with \|w\|² below
