@@ -76,7 +76,9 @@ The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`)
   amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
-  second-order PLL with a narrow crossing gear driven by a learned drift) and a 64-bin windowed Goertzel scan, whitened against the
+  second-order PLL with a narrow crossing gear driven by a learned drift, and a
+  coast on the measured slope of the word through the centre of a crossing)
+  and a 64-bin windowed Goertzel scan, whitened against the
   MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity and MLT-3 order check,
@@ -105,7 +107,7 @@ reset configuration, pruning and decimation included.
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
-| Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking and the learned drift held while the cells are merged: all proved | `make formal` |
+| Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking, the learned drift held while the cells are merged, and a coasting cell only in tracking and without PLL steps: all proved | `make formal` |
 
 ## Physical design
 
@@ -145,9 +147,10 @@ every register at X, finds every control output known after reset. `make pnr` to
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones and a 3 dB
-far-end amplitude step on 100 m still cost suppression or decisions, as the
-list below says.
+seed of their tests, but a tone removed where two tones cross, tones that
+drift five times faster than required, and a 3 dB far-end amplitude step on
+100 m still cost a cell's release time, the link or decisions, as the list
+below says.
 
 ## Known issues
 
@@ -158,7 +161,8 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (two seeds), `top/tone_cross_still_up_s2`, `_s3`, `top/tone_cross_still_down` (two seeds), `top/tone_cross_wide` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. |
+| Crossing tones: `top/tone_cross_unkey`, `_s2` | One of two passing tones is removed at the crossing. The cell that lost its tone coasts on through the centre and is freed by the release rule 53,227 and 44,374 symbols after the removal, later than the test's wait of `RFI_DUP_DWELL` + `RFI_REL_DWELL` + 4,096 symbols, because the weights of passing cells share the remaining tone until the words are far apart. The new tone keyed after the wait still reaches 36.9 and 36.5 dB within 40,000 symbols. Every other crossing test passes with no decision error and each tone 26.3 dB or more down outside the crossing window. |
+| `top/tone_crossing_s2` | Two tones drifting 100 kHz/ms each way, five times the requirement's drift. On this seed both cells lose the tones for long stretches before the crossing and the sequencer retrains. After the crossing the tones are 27.1 and 26.4 dB down, but the link was lost. |
 | `top/tone_cable_swap` | On its committed seed the swap from 100 m to 10 m brings no retrain within 100,000 symbols. The scan agrees with the scan model on all 38 scans, and the 13 spurious bins that it hands to the free cell after the swap are each freed again. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
