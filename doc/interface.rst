@@ -915,9 +915,30 @@ closer the cells run their tracking gear unless they coast.
 The drift is the average frequency step of the cell's PLL. Each tracking
 update with the frequency step s sets d ← d + 2^-DRIFT · (s - d), and each
 crossing gear update sets d ← d + 2^-DRIFT · s, with DRIFT from
-``RFI_CROSS_PLL``. The drift holds while both cells track with their words
-closer than ``RFI_CROSS.DISTANCE`` outside the crossing gear, and a handover
-clears it.
+``RFI_CROSS_PLL``. The step s is the PLL's own frequency step of that update,
+without d. The drift holds while both cells track with their words closer
+than ``RFI_CROSS.DISTANCE`` outside the crossing gear. It is 0 after reset, a
+handover clears it, and nothing else changes it: pull-in updates, a preset
+load, IDLE and AGC, a release and the duplicate rule leave it as it is. In
+every cycle of the crossing gear the frequency register gains d, erased and
+guarded symbols included, because d is a rate and not an update.
+
+The frequency register holds the 24-bit word and 16 bits of fraction below
+it, and the drift is a signed value with 32 bits of fraction below the word's
+LSB. Each scaling by a power of two is an arithmetic right shift, which
+floors. The word stays between 0 and 2^23 (half a cycle per symbol), and an
+update that would leave that range is clamped there and sets ``SAT_FLAGS``
+bit 3. The drift saturates at its own range, which no tone reaches, and sets
+no flag. With ``DRIFT`` at 0 a tracking update sets d to its step.
+
+The distance of two cells is the absolute difference of their 24-bit words,
+taken without wrap, and the duplicate rule uses the same distance, where
+within means at most ``RFI_DUP_DIST``. With ``RFI_CROSS.DISTANCE`` at or below
+``RFI_DUP_DIST`` the crossing gear never runs. The crossing gear and the
+coast are modes of the tracking gear: ``TONEn_TRACK`` reads 1, and lock,
+retention, release and the phase test treat their updates as tracking
+updates, except for the release count of coasting cells below. No register
+shows the two modes, so a test infers them from the words.
 
 Each cell also measures the slope c of its word, as the change of its
 frequency register over a block of 2^16 symbols in its tracking gear. The
@@ -970,13 +991,15 @@ values follow from these bandwidths:
   2^DRIFT, 1.8 times the narrow loop's own (2,300 symbols), so the loop stays
   damped.
 
-Two tones that cross at a relative sweep of at least 5 kHz/ms are each
-suppressed by at least 25 dB outside the crossing window, and no decision is
-wrong. Inside the window both weights share both tones, and the suppression
-may dip below 25 dB for a while after the tones meet. The window lasts while
-the tones are closer than twice the tracking weight's bandwidth,
-2^-W_TRACK/(2π) cycles per symbol (77.7 kHz at W_TRACK = 8), and for 16,384
-symbols after they leave that distance. When one of two passing tones is
+Two tones 6 dB below the signal that cross at a relative sweep of at least
+5 kHz/ms, each held by a locked cell before they come within
+``RFI_CROSS.DISTANCE``, are each suppressed by at least 25 dB outside the
+crossing window, and no decision is wrong, inside the window or outside it.
+Inside the window both weights share both tones, and the suppression may dip
+below 25 dB for a while after the tones meet. The window lasts while the
+tones are closer than twice the tracking weight's bandwidth, 2^-W_TRACK/(2π)
+cycles per symbol (77.7 kHz at W_TRACK = 8), and for a fixed 16,384 symbols
+after they leave that distance. The tests cover this on the 10 m cable. When one of two passing tones is
 removed at the crossing, its cell coasts on and is freed by the release rule
 once its weight has decayed, which takes longer than ``RFI_DUP_DWELL``.
 
