@@ -269,7 +269,8 @@ module amq_rfi_cell
   // A tracking cell near the other one narrows its PLL and turns its
   // frequency by the drift it learned, so the other tone's beat cannot pull it.
   // As close as duplicates, one weight follows both tones and the tracking
-  // gear returns, so a cell whose tone is gone joins the other one.
+  // gear returns, so a cell on the other cell's tone joins it, unless the
+  // two coast.
   assign crossing = pair_near && !pair_merged && tracking && !flush;
 
   // Cells that pass through each other coast on their measured slopes with
