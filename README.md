@@ -102,7 +102,7 @@ reset configuration, pruning and decimation included.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 30.3 to 41.7 dB for each tone on 15 of 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. `top/tone_target_100m_p200` misses the target (see the known issues) | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 62 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
-| 8 ns at the ASAP7 slow corner | 75,560 cells, 9,966.9 um², worst setup slack +204.3 ps (the word of tone cell 0 through the crossing verdict into the drift register of cell 1), no memory over 4,096 bits | `make synth` |
+| 8 ns at the ASAP7 slow corner | 77,247 cells, 10,188.0 um², worst setup slack +1,213.4 ps (the gear flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
 | Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +432.2 ps (WC) and worst hold slack +13.5 ps (BC) per unit, +1,966.3 ps and +13.5 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
@@ -118,20 +118,22 @@ the unit, and the reg-reg column leaves out the paths that start at a port.
 
 | Unit | Cells | Registers | Area (um²) | Setup slack (ps) | Reg-reg setup slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| `u_fe` | 6,294 | 636 | 798.2 | +3,024.9 | +3,024.9 |
-| `u_ffe` | 12,202 | 1,343 | 1,624.0 | +3,429.9 | +4,586.9 |
-| `u_rfi` | 19,435 | 1,567 | 2,522.6 | +204.3 | +204.3 |
-| `u_dfe` | 6,593 | 776 | 857.4 | +1,178.5 | +3,855.3 |
-| `u_tr` | 2,295 | 373 | 305.2 | +3,853.0 | +4,596.1 |
-| `u_acq` | 17,080 | 2,014 | 2,382.3 | +4,139.2 | +4,139.2 |
-| `u_seq` | 4,256 | 326 | 497.0 | +3,218.4 | +4,245.1 |
-| `u_regs` | 7,393 | 1,422 | 978.5 | +3,105.5 | +6,537.0 |
-| whole design | 75,560 | 8,457 | 9,966.9 | +204.3 | |
+| `u_fe` | 6,258 | 635 | 796.3 | +3,149.0 | +3,149.0 |
+| `u_ffe` | 12,263 | 1,343 | 1,626.2 | +3,397.7 | +4,533.8 |
+| `u_rfi` | 20,951 | 1,824 | 2,735.2 | +1,213.4 | +1,213.4 |
+| `u_dfe` | 6,731 | 776 | 863.1 | +1,414.4 | +3,797.9 |
+| `u_tr` | 2,280 | 373 | 305.8 | +3,715.1 | +4,594.1 |
+| `u_acq` | 17,055 | 2,014 | 2,382.3 | +4,144.3 | +4,144.3 |
+| `u_seq` | 4,301 | 326 | 499.4 | +2,753.5 | +4,330.7 |
+| `u_regs` | 7,397 | 1,422 | 978.2 | +2,788.7 | +6,520.5 |
+| whole design | 77,247 | 8,713 | 10,188.0 | +1,213.4 | |
 
-The worst path runs from the word of tone cell 0 through the crossing verdict
-into the drift register of cell 1. The worst slack of the paths to the
-outputs is +3,607.8 ps, the layout estimate of synthesis meets the clock with
-275 ps to spare, and the only inferred memory holds 248 bits.
+The worst path runs from the gear flag of tone cell 0's detector into its
+drift register. The verdicts on the distance between the two cells' words
+are registered, so no comparison of both words reaches the oscillator's
+adders. The worst slack of the paths to the outputs is +3,607.3 ps, the
+layout estimate of synthesis meets the clock with 1,478 ps to spare, and the
+only inferred memory holds 248 bits.
 
 The synthesized design is larger than the 40,000 cells up to which a block is
 laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
@@ -162,6 +164,9 @@ standard-cell area after layout, buffers and repair included. Slacks are
 taken on the extracted wires of the routed unit. DRC counts the router's
 violations, and no net has an antenna violation. The equivalence checker
 proves each routed netlist equal to the RTL of its unit.
+The `amq_rfi` row was laid out before the coast of passing tone cells was
+added, and `make pnr` has not been run on it since. The synthesis table above
+includes the coast.
 
 Timed together, the routed units have a worst setup slack of +1,966.3 ps at WC
 and +3,839.1 ps at BC, and a worst hold slack of +28.6 ps at WC and +13.5 ps
