@@ -190,13 +190,13 @@ Tone cancellation
     uncancelled. Two tracking cells closer than twice the weight's bandwidth
     share both tones, and each weight follows the other tone's beat. Their
     PLLs then narrow to a quarter of their tracking bandwidth and turn the
-    frequency by the drift each learned in tracking, so that neither reads the other tone's beat as its own phase error.
-    Closer than about 19 kHz even the narrow loop would read the beat, so
-    cells that have measured the slope of their words hold their PLLs and
-    coast through the centre on that slope. The slope is the change of the
-    word over 65,536 tracking symbols, taken from the second such block on,
-    and far steadier than the drift. The
-    duplicate rule leaves such a pair alone until the slopes say that the
+    frequency by the drift each learned in tracking, so that neither reads
+    the other tone's beat as its own phase error. Closer than about 19 kHz
+    even the narrow loop would read the beat, so cells that have measured the
+    slope of their words hold their PLLs and coast through the centre on that
+    slope. The slope is the change of the word over 65,536 tracking symbols,
+    taken from the second such block on, and far steadier than the drift.
+    The duplicate rule leaves such a pair alone until the slopes say that the
     words should have passed, because freeing a cell in a slow crossing
     leaves the second tone uncancelled while the tones separate. A cell whose
     tone was removed at the crossing coasts on and is released once its
