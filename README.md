@@ -76,7 +76,9 @@ The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`)
   amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
-  second-order PLL with a narrow crossing gear driven by a learned drift) and a 64-bin windowed Goertzel scan, whitened against the
+  second-order PLL with a narrow crossing gear driven by a learned drift, and a
+  coast on the measured slope of the word through the centre of a crossing)
+  and a 64-bin windowed Goertzel scan, whitened against the
   MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity and MLT-3 order check,
@@ -100,12 +102,12 @@ reset configuration, pruning and decimation included.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.7 to 41.9 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 63 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), one run on each other cable, and a second seed at 1 m, +200 ppm and amplitude 105 %. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
-| 8 ns at the ASAP7 slow corner | 75,560 cells, 9,966.9 um², worst setup slack +204.3 ps (the word of tone cell 0 through the crossing verdict into the drift register of cell 1), no memory over 4,096 bits | `make synth` |
+| 8 ns at the ASAP7 slow corner | 77,247 cells, 10,188.0 um², worst setup slack +1,213.4 ps (the gear flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
 | Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +432.2 ps (WC) and worst hold slack +13.5 ps (BC) per unit, +1,966.3 ps and +13.5 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
-| Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking and the learned drift held while the cells are merged: all proved | `make formal` |
+| Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking, the learned drift held while the cells are merged, and a coasting cell only in tracking and without PLL steps: all proved | `make formal` |
 
 ## Physical design
 
@@ -116,20 +118,22 @@ the unit, and the reg-reg column leaves out the paths that start at a port.
 
 | Unit | Cells | Registers | Area (um²) | Setup slack (ps) | Reg-reg setup slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| `u_fe` | 6,294 | 636 | 798.2 | +3,024.9 | +3,024.9 |
-| `u_ffe` | 12,202 | 1,343 | 1,624.0 | +3,429.9 | +4,586.9 |
-| `u_rfi` | 19,435 | 1,567 | 2,522.6 | +204.3 | +204.3 |
-| `u_dfe` | 6,593 | 776 | 857.4 | +1,178.5 | +3,855.3 |
-| `u_tr` | 2,295 | 373 | 305.2 | +3,853.0 | +4,596.1 |
-| `u_acq` | 17,080 | 2,014 | 2,382.3 | +4,139.2 | +4,139.2 |
-| `u_seq` | 4,256 | 326 | 497.0 | +3,218.4 | +4,245.1 |
-| `u_regs` | 7,393 | 1,422 | 978.5 | +3,105.5 | +6,537.0 |
-| whole design | 75,560 | 8,457 | 9,966.9 | +204.3 | |
+| `u_fe` | 6,258 | 635 | 796.3 | +3,149.0 | +3,149.0 |
+| `u_ffe` | 12,263 | 1,343 | 1,626.2 | +3,397.7 | +4,533.8 |
+| `u_rfi` | 20,951 | 1,824 | 2,735.2 | +1,213.4 | +1,213.4 |
+| `u_dfe` | 6,731 | 776 | 863.1 | +1,414.4 | +3,797.9 |
+| `u_tr` | 2,280 | 373 | 305.8 | +3,715.1 | +4,594.1 |
+| `u_acq` | 17,055 | 2,014 | 2,382.3 | +4,144.3 | +4,144.3 |
+| `u_seq` | 4,301 | 326 | 499.4 | +2,753.5 | +4,330.7 |
+| `u_regs` | 7,397 | 1,422 | 978.2 | +2,788.7 | +6,520.5 |
+| whole design | 77,247 | 8,713 | 10,188.0 | +1,213.4 | |
 
-The worst path runs from the word of tone cell 0 through the crossing verdict
-into the drift register of cell 1. The worst slack of the paths to the
-outputs is +3,607.8 ps, the layout estimate of synthesis meets the clock with
-275 ps to spare, and the only inferred memory holds 248 bits.
+The worst path runs from the gear flag of tone cell 0's detector into its
+drift register. The verdicts on the distance between the two cells' words
+are registered, so no comparison of both words reaches the oscillator's
+adders. The worst slack of the paths to the outputs is +3,607.3 ps, the
+layout estimate of synthesis meets the clock with 1,478 ps to spare, and the
+only inferred memory holds 248 bits.
 
 The synthesized design is larger than the 40,000 cells up to which a block is
 laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
@@ -160,6 +164,9 @@ standard-cell area after layout, buffers and repair included. Slacks are
 taken on the extracted wires of the routed unit. DRC counts the router's
 violations, and no net has an antenna violation. The equivalence checker
 proves each routed netlist equal to the RTL of its unit.
+The `amq_rfi` row was laid out before the coast of passing tone cells was
+added, and `make pnr` has not been run on it since. The synthesis table above
+includes the coast.
 
 Timed together, the routed units have a worst setup slack of +1,966.3 ps at WC
 and +3,839.1 ps at BC, and a worst hold slack of +28.6 ps at WC and +13.5 ps
@@ -174,10 +181,10 @@ and `build/pnr/summary.txt` gives the time of every step.
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones, of a near-DC
-tone and of a tone halfway between bins at +200 ppm (one seed each), and a
-3 dB far-end amplitude step on 100 m still cost suppression, handovers or
-decisions, as the list below says.
+seed of their tests, but a tone removed where two tones cross, tones that
+drift five times faster than required, and a 3 dB far-end amplitude step on
+100 m still cost a cell's release time, the link or decisions, as the list
+below says.
 
 ## Known issues
 
@@ -188,8 +195,8 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (six seeds), `top/tone_cross_still_up_s2` to `_s7`, `top/tone_cross_still_down` (six seeds), `top/tone_cross_wide`, `_s4`, `_s5` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. Four more seeds of each crossing test failed in 14 of 16 slow, still and wide runs in the same way, with 10 to 2,190 wrong decisions and 27.5 dB or more outside the window. In `top/tone_cross_still_down_s5` both cells stay, but the suppression falls to 5.8 dB inside the window and 42 decisions are wrong. |
-| `top/tone_cross_unkey_s4` | Interference corner case missed. After one tone is unkeyed at the crossing, both cells stay on the remaining tone near 15.00 MHz past the duplicate and release dwells and cancel it by only -1.5 to 6.1 dB, and the tone keyed next at 27.3 MHz gets no cell within 40,000 symbols. The committed seeds and three other new seeds pass. |
+| Crossing tones: `top/tone_cross_unkey`, `_s2`, `_s4` | One of two passing tones is removed at the crossing. The cell that lost its tone coasts on through the centre and is freed by the release rule 53,227, 44,374 and 41,261 symbols after the removal, later than the test's wait of `RFI_DUP_DWELL` + `RFI_REL_DWELL` + 4,096 symbols, because the weights of passing cells share the remaining tone until the words are far apart. The new tone keyed after the wait still reaches 36.9 and 36.5 dB within 40,000 symbols. Every other crossing test passes with no decision error and each tone 26.3 dB or more down outside the crossing window. |
+| `top/tone_crossing_s2` | Two tones drifting 100 kHz/ms each way, five times the requirement's drift. On this seed both cells lose the tones for long stretches before the crossing and the sequencer retrains. After the crossing the tones are 27.1 and 26.4 dB down, but the link was lost. |
 | `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/tone_dc_500k_c200k_100m_s5`, in the simulator only | Near-DC corner case missed in the simulator. Bin 1 is handed over only 29,775 symbols after keying, so the tone is 10.3 dB down at 40,000 symbols and 17.5 dB after, with one wrong decision. In Verilator the same seed gets bin 1 at 5,226 symbols and passes. The ADC samples of the two simulators part at the end of the first long run, 1,093 symbols after keying, while every output of the design is still the same, so the testbench drives the two simulators differently from there. |
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
