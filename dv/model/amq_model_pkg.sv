@@ -572,4 +572,310 @@ package amq_model_pkg;
     endfunction
   endclass
 
+
+  // Received signal power at the ADC input, from the pulse and the MLT-3 statistics
+  function automatic real received_power(amq_pulse pulse);
+    real h[];
+    real sum = 0.0;
+    int phases = 0;
+    for (int tau = 0; tau < PHASES; tau += 8) begin
+      pulse.channel(tau, h);
+      foreach (h[i]) foreach (h[j]) sum += h[i] * h[j] * mlt3_autocorrelation(i - j);
+      phases++;
+    end
+    return sum / real'(phases);
+  endfunction
+
+  // Ports of one cycle, as the reset rules see them
+  typedef struct {
+    logic rst_n;
+    logic [PGA_W-1:0] pga_gain;
+    logic [PI_W-1:0] pi_code;
+    logic dec_valid;
+    logic lock;
+    logic irq;
+    logic tone0_lock;
+    logic tone1_lock;
+    logic [MSE_W-1:0] mse;
+    logic [NCO_W-1:0] tone0_freq;
+    logic [NCO_W-1:0] tone1_freq;
+    logic pready;
+    logic pslverr;
+  } port_cycle_t;
+
+  // Reset rules at the ports, cycle by cycle
+  //
+  // Edges are counted from 1 within each reset, and the outputs of a cycle are those that its
+  // opening edge produced, so the k-th cycle of a reset follows the k-th edge with rst_n low.
+  class amq_reset_rules;
+    localparam int POWER_UP_EDGES = 128;
+    localparam int CODES = 2 ** PI_W;
+    localparam int HALF_TURN = CODES / 2;
+
+    bit started;
+    bit sampled_low;
+    bit power_up;
+    int reset_edges;
+    int resets;
+    int power_up_edges;
+    bit jumped;
+    bit code_known;
+    int last_code;
+    longint jump_cycle;
+    longint walked_codes;
+    longint faults;
+    string first_fault;
+
+    // Start at time zero to take the first reset as the power-up one
+    function new(bit from_power_up);
+      power_up = from_power_up;
+      started = 0;
+      sampled_low = 0;
+      reset_edges = 0;
+      resets = 0;
+      power_up_edges = 0;
+      jumped = 0;
+      code_known = 0;
+      last_code = 0;
+      jump_cycle = -1;
+      walked_codes = 0;
+      faults = 0;
+      first_fault = "";
+    endfunction
+
+    local function void fault(longint cycle, string text);
+      faults++;
+      if (first_fault == "") begin
+        $sformat(first_fault, "cycle %0d: %s", cycle, text);
+        $display("[model] reset rule: %s", first_fault);
+      end
+    endfunction
+
+    // Take the ports of one cycle, the rst_n driven in it included
+    function void step(longint cycle, port_cycle_t now);
+      bit reset_edge = sampled_low;
+      sampled_low = (now.rst_n !== 1'b1);
+      if (!started) begin
+        started = 1;
+        return;
+      end
+
+      // Count the edges of the current reset
+      if (reset_edge) begin
+        if (reset_edges == 0) resets++;
+        reset_edges++;
+        if (resets == 1 && power_up) power_up_edges = reset_edges;
+        check_outputs(cycle, now);
+      end else begin
+        if (reset_edges > 0 && now.pready !== 1'b1)
+          fault(cycle, "pready low in the first cycle after reset");
+        reset_edges = 0;
+      end
+      check_code(cycle, now.pi_code, reset_edge);
+    endfunction
+
+    // Outputs held in reset from its first edge
+    local function void check_outputs(longint cycle, port_cycle_t now);
+      if (now.pready !== 1'b0 || now.pslverr !== 1'b0)
+        fault(cycle, $sformatf("pready %b pslverr %b in reset", now.pready, now.pslverr));
+      if (now.dec_valid !== 1'b0 || now.lock !== 1'b0 || now.irq !== 1'b0)
+        fault(cycle, $sformatf(
+              "dec_valid %b lock %b irq %b in reset", now.dec_valid, now.lock, now.irq));
+      if (now.tone0_lock !== 1'b0 || now.tone1_lock !== 1'b0)
+        fault(cycle, $sformatf("tone locks %b%b in reset", now.tone1_lock, now.tone0_lock));
+      if (now.pga_gain !== PGA_W'(PGA_RESET))
+        fault(cycle, $sformatf("pga_gain %0d in reset", now.pga_gain));
+      if (now.mse !== '1 || now.tone0_freq !== '0 || now.tone1_freq !== '0)
+        fault(cycle, $sformatf(
+              "mse 0x%04h tone words 0x%06h 0x%06h in reset",
+              now.mse,
+              now.tone0_freq,
+              now.tone1_freq
+              ));
+    endfunction
+
+    // One code per cycle, the walk to 0 in reset and the single power-up jump
+    local function void check_code(longint cycle, logic [PI_W-1:0] pi, bit reset_edge);
+      int code;
+      int change;
+      bit walk;
+
+      if ($isunknown(pi)) begin
+        if (!reset_edge || reset_edges > PI_RESET_CYCLES)
+          fault(cycle, "pi_code unknown outside the first 64 cycles of reset");
+        code_known = 0;
+        return;
+      end
+      code = int'(pi);
+      if (reset_edge && reset_edges > PI_RESET_CYCLES && code != 0)
+        fault(cycle, $sformatf("pi_code %0d after %0d cycles of reset", code, reset_edges));
+      if (code_known) begin
+        change = ((code - last_code + CODES + HALF_TURN) % CODES) - HALF_TURN;
+        if (!reset_edge) begin
+          if (change > 1 || change < -1)
+            fault(cycle, $sformatf("pi_code stepped from %0d to %0d", last_code, code));
+        end else begin
+
+          // Walk the shorter way, either way from half a turn
+          if (last_code == 0) walk = (code == 0);
+          else if (last_code < HALF_TURN) walk = (change == -1);
+          else if (last_code > HALF_TURN) walk = (change == 1);
+          else walk = (change == 1 || change == -1);
+          if (walk && last_code != 0) walked_codes++;
+          if (!walk) begin
+            if (code == 0 && power_up && resets == 1 && !jumped &&
+                reset_edges <= PI_RESET_CYCLES) begin
+              jumped = 1;
+              jump_cycle = cycle;
+              $display("[model] reset rule: power-up jump from %0d to 0 in reset cycle %0d",
+                       last_code, reset_edges);
+            end else begin
+              fault(cycle, $sformatf(
+                    "pi_code went from %0d to %0d in reset cycle %0d of reset %0d",
+                    last_code,
+                    code,
+                    reset_edges,
+                    resets
+                    ));
+            end
+          end
+        end
+      end
+      last_code  = code;
+      code_known = 1;
+    endfunction
+
+    function bit power_up_long_enough();
+      return power_up_edges >= POWER_UP_EDGES;
+    endfunction
+  endclass
+
+  // Acquisition scan schedule, from samples of STATUS and TONE_STATUS
+  //
+  // The scan is held while a cell pulls in during BLIND, while a run is flagged, while both
+  // cells are busy and outside BLIND, TRAIN and TRACK. A held scan is dropped, so a handover
+  // needs one whole scan of unheld symbols after the hold ends. Handovers are checked only
+  // after a stretch in BLIND alone, because in TRAIN and TRACK a pull-in holds the scan only
+  // for the first RFI_FREEZE symbols, which the registers do not show.
+  class amq_scan_rules;
+    localparam int CELLS = 2;
+    localparam int DWELL = 128;
+    localparam int GROUPS = 8;
+
+    // Register visibility and the spacing of the samples, in cycles
+    localparam int SAMPLE_SLACK = 4;
+
+    int scan_symbols;
+    bit known;
+    bit busy[CELLS];
+    bit tracking[CELLS];
+    longint last_held;
+    bit blind_only;
+    bit busy_scan_before;
+
+    // Evidence and faults
+    int samples;
+    int blind_pullin_samples;
+    int pullins;
+    int handovers;
+    int checked_handovers;
+    longint shortest_gap;
+    int busy_while_paused;
+    longint faults;
+    string first_fault;
+
+    function new(int average);
+      scan_symbols = GROUPS * DWELL * (1 << average);
+      known = 0;
+      foreach (busy[c]) begin
+        busy[c] = 0;
+        tracking[c] = 0;
+      end
+      last_held = -1;
+      blind_only = 0;
+      busy_scan_before = 0;
+      samples = 0;
+      blind_pullin_samples = 0;
+      pullins = 0;
+      handovers = 0;
+      checked_handovers = 0;
+      shortest_gap = -1;
+      busy_while_paused = 0;
+      faults = 0;
+      first_fault = "";
+    endfunction
+
+    local function void fault(longint cycle, string text);
+      faults++;
+      if (first_fault == "") begin
+        $sformat(first_fault, "cycle %0d: %s", cycle, text);
+        $display("[model] scan rule: %s", first_fault);
+      end
+    endfunction
+
+    // Take STATUS read two cycles before TONE_STATUS, which was read in the given cycle
+    function void take(longint cycle, logic [31:0] status, logic [31:0] tone_status);
+      int state = int'(status[2:0]);
+      bit run_flag = status[10];
+      bit now_busy[CELLS];
+      bit now_tracking[CELLS];
+      bit pulling_in = 0;
+      bit held;
+      bit scanning = tone_status[16];
+
+      samples++;
+      for (int c = 0; c < CELLS; c++) begin
+        now_busy[c] = tone_status[8*c+1];
+        now_tracking[c] = tone_status[8*c+2];
+        if (now_busy[c] && !now_tracking[c]) pulling_in = 1;
+      end
+
+      // Check every handover against the end of the latest hold
+      for (int c = 0; c < CELLS; c++) begin
+        if (known && now_busy[c] && !busy[c]) begin
+          handovers++;
+          if (state == int'(ST_BLIND) && blind_only && last_held >= 0) begin
+            longint gap = cycle - last_held;
+            checked_handovers++;
+            if (shortest_gap < 0 || gap < shortest_gap) shortest_gap = gap;
+            if (gap + SAMPLE_SLACK < longint'(scan_symbols))
+              fault(cycle, $sformatf(
+                    "cell %0d handed over %0d cycles after the scan was last held, a scan takes %0d",
+                    c,
+                    gap,
+                    scan_symbols
+                    ));
+          end
+        end
+        if (known && now_busy[c] && !now_tracking[c] && !(busy[c] && !tracking[c])) pullins++;
+      end
+
+      // Hold the scan, and look for a scan that runs through a BLIND pull-in
+      held = run_flag || (now_busy[0] && now_busy[1]) ||
+          !(state inside {int'(ST_BLIND), int'(ST_TRAIN), int'(ST_TRACK)}) ||
+          (state == int'(ST_BLIND) && pulling_in);
+      if (state == int'(ST_BLIND) && pulling_in) begin
+        blind_pullin_samples++;
+        if (scanning && busy_scan_before) begin
+          busy_while_paused++;
+          fault(cycle, $sformatf("ACQ_BUSY set while a cell pulls in during BLIND (TONE_STATUS 0x%05h)",
+                                 tone_status[16:0]));
+        end
+        busy_scan_before = scanning;
+      end else begin
+        busy_scan_before = 0;
+      end
+      if (held) begin
+        last_held  = cycle;
+        blind_only = 1;
+      end else if (state != int'(ST_BLIND)) begin
+        blind_only = 0;
+      end
+
+      busy = now_busy;
+      tracking = now_tracking;
+      known = 1;
+    endfunction
+  endclass
+
 endpackage
