@@ -312,3 +312,36 @@ any requirement, until they near the window. Points are therefore checked from
 set. Near the window both cells share both tones, so each tone's suppression is
 taken against the residual of both. Only the crossing at 20 kHz/ms each way
 must keep both cells throughout.
+
+Reset, register and scan verification
+-------------------------------------
+
+The reference model carries two sets of rules that the tests apply at the
+ports and registers. The reset rules follow every output in every cycle of a
+reset: the held values, the walk of ``pi_code`` toward 0 along the shorter way,
+a code of 0 from the 65th cycle of reset, and at most one jump to 0 within the
+first 64 cycles of the first reset after power-up. The scan rules follow
+``STATUS`` and ``TONE_STATUS``, read back to back every four cycles. While a
+cell pulls in during BLIND the scan must not run, and because a held scan is
+dropped, every handover in BLIND must come at least one whole scan
+(1,024 · 2^``ACQ_CFG.AVERAGE`` symbols) after the scan was last held.
+
+=========================  ================================================  ==========================================
+Tests                      Stimulus                                          Pass condition
+=========================  ================================================  ==========================================
+``reset_power_up``         128-cycle reset from time zero with traffic, two  reset rules hold, the writes do not land,
+                           writes held in reset, a 65-cycle reset in BLIND   first access after each reset completes
+``reset_mid_traffic``      70-cycle reset in MANUAL at +200 ppm              reset rules hold, decisions before and after
+``reg_map``                a pattern in every RW register, address bits      register model on every read, no alias
+                           1:0 set, byte strobes, unmapped neighbours
+``scan_pause_blind``,      one or two -6 dB tones from link start on 10 m,   scan rules hold, and at least one checked
+``scan_pause_blind_two``   ``MSE_HANDOVER`` at 0 to hold BLIND               handover and one BLIND pull-in are seen
+``blw_registers``          10 m link start, ``CTRL.BLW_EN`` cleared in       ``BLW_GAIN`` at 0x1000 before TRAIN,
+                           TRACK, software restart                           ``BLW_FAST`` only in BLIND and TRAIN, g and
+                                                                             t held, reset values after the restart
+=========================  ================================================  ==========================================
+
+The Verilator runs of ``reset_power_up`` start from random register values on
+three seeds. ``pi_code`` still starts at 0 there and is unknown in the
+four-state simulator, so the walk is checked on the later reset, and the
+power-up jump is left to the formal proof.

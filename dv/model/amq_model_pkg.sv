@@ -622,6 +622,7 @@ package amq_model_pkg;
     bit code_known;
     int last_code;
     longint jump_cycle;
+    int start_code;
     longint walked_codes;
     longint faults;
     string first_fault;
@@ -638,6 +639,7 @@ package amq_model_pkg;
       code_known = 0;
       last_code = 0;
       jump_cycle = -1;
+      start_code = -1;
       walked_codes = 0;
       faults = 0;
       first_fault = "";
@@ -657,6 +659,9 @@ package amq_model_pkg;
       sampled_low = (now.rst_n !== 1'b1);
       if (!started) begin
         started = 1;
+        code_known = !$isunknown(now.pi_code);
+        last_code = int'(now.pi_code);
+        start_code = code_known ? last_code : -1;
         return;
       end
 

@@ -34,7 +34,26 @@ package amq_tests_pkg;
       "header_dpi": header_dpi(env);
       // MSE estimate near the bottom of its range, with no transformer wander
       "mse_floor": manual(env, "1m", 0.0, 0.0, MSE_FLOOR_SYMBOLS);
-      default: run_area_test(name, env);
+      default: begin
+        bit found;
+        run_rule_test(name, env, found);
+        if (!found) run_area_test(name, env);
+      end
+    endcase
+  endtask
+
+  // Tests of the reset, register map and scan rules, on any seed
+  task automatic run_rule_test(string name, amq_env env, output bit found);
+    found = 1;
+    case (seedless(name))
+      "reset_power_up": reset_power_up(env);
+      "reg_map": reg_map(env);
+      "scan_pause_blind": scan_pause_blind(env, 1);
+      "scan_pause_blind_two": scan_pause_blind(env, 2);
+      "scan_pause_blind_held": scan_pause_blind(env, 1, 1);
+      "scan_pause_blind_held_two": scan_pause_blind(env, 2, 1);
+      "blw_registers": blw_registers(env);
+      default: found = 0;
     endcase
   endtask
 
@@ -89,9 +108,14 @@ package amq_tests_pkg;
     localparam real PPM = 200.0;
     localparam int TRAFFIC_SYMBOLS = 20_000;
     amq_monitor monitor = new(env);
+    amq_reset_rules rules = new(1);
     amq_mmse_file solution;
     bit ready;
     int code;
+
+    fork
+      watch_reset_rules(env, rules);
+    join_none
 
     env.note("reset in mid-traffic, 10m cable, +200 ppm");
     if (!setup_line(env, "10m", PPM)) return;
@@ -128,6 +152,389 @@ package amq_tests_pkg;
     env.wait_cycles(SETTLE_SYMBOLS / 2);
     check_traffic(env, monitor, TRAFFIC_SYMBOLS, PPM, 0);
     monitor.stop_all();
+    env.note($sformatf("reset rules: %0d faults, %0d codes walked", rules.faults,
+                       rules.walked_codes));
+    if (rules.faults > 0) env.error($sformatf("reset rules broken: %s", rules.first_fault));
+  endtask
+
+  // Follow the reset rules of the model at every edge
+  task automatic watch_reset_rules(amq_env env, amq_reset_rules rules);
+    port_cycle_t now;
+    forever begin
+      @(posedge env.dut.clk);
+      now.rst_n = env.dut.rst_n;
+      now.pga_gain = env.dut.pga_gain;
+      now.pi_code = env.dut.pi_code;
+      now.dec_valid = env.dut.dec_valid;
+      now.lock = env.dut.lock;
+      now.irq = env.dut.irq;
+      now.tone0_lock = env.dut.tone0_lock;
+      now.tone1_lock = env.dut.tone1_lock;
+      now.mse = env.dut.mse;
+      now.tone0_freq = env.dut.tone0_freq;
+      now.tone1_freq = env.dut.tone1_freq;
+      now.pready = env.apb.pready;
+      now.pslverr = env.apb.pslverr;
+      rules.step(env.cycle() - 1, now);
+    end
+  endtask
+
+  // Drive a write with its setup phase in a given cycle and keep its access phase open
+  task automatic access_in_reset(amq_env env, longint setup, int access_cycles,
+                                 logic [APB_ADDR_W-1:0] address, logic [31:0] data);
+    while (env.cycle() < setup) @(posedge env.dut.clk);
+    env.apb.busy = 1'b1;
+    env.apb.psel <= 1'b1;
+    env.apb.penable <= 1'b0;
+    env.apb.paddr <= address;
+    env.apb.pwrite <= 1'b1;
+    env.apb.pwdata <= data;
+    env.apb.pstrb <= 4'hF;
+    @(posedge env.dut.clk);
+    env.apb.penable <= 1'b1;
+    repeat (access_cycles) begin
+      @(posedge env.dut.clk);
+      if (env.apb.pready !== 1'b0)
+        env.error($sformatf("pready %b for a write to 0x%03h in reset", env.apb.pready, address));
+    end
+    env.apb.psel <= 1'b0;
+    env.apb.penable <= 1'b0;
+    env.apb.pwrite <= 1'b0;
+    env.apb.busy = 1'b0;
+    env.note($sformatf("write of 0x%08h to 0x%03h held in reset for %0d cycles", data, address,
+                       access_cycles));
+  endtask
+
+  // First reset after power-up, with traffic on the line and writes inside it
+  task automatic reset_power_up(amq_env env);
+    localparam real PPM = 200.0;
+    localparam int WALK_MINIMUM = 16;
+    amq_reset_rules rules = new(1);
+    amq_reg_model regs = new();
+    logic [31:0] data;
+    logic [31:0] status;
+    logic err;
+    bit ready;
+    int code;
+
+    // Watch the ports from time zero
+    fork
+      watch_reset_rules(env, rules);
+    join_none
+    if (!setup_line(env, "10m", PPM)) return;
+    env.note($sformatf("power-up reset of %0d cycles, writes in cycles 40 and 118",
+                       amq_reset_rules::POWER_UP_EDGES));
+
+    // Hold reset from time zero and try two writes inside it
+    fork
+      env.reset(amq_reset_rules::POWER_UP_EDGES);
+      access_in_reset(env, 40, 6, REG_IRQ_ENABLE, 32'h0000_03FF);
+      access_in_reset(env, 118, 8, REG_CTRL, 32'h0000_0000);
+    join
+
+    // Read in the first cycle after reset
+    env.apb.read(REG_ID, data, err);
+    env.note($sformatf("first read after reset: ID 0x%08h, error %0b, setup in cycle %0d, release %0d",
+                       data, err, env.apb.setup_cycle, env.dut.reset_release));
+    if (env.apb.setup_cycle != env.dut.reset_release)
+      env.error("read did not start in the first cycle after reset");
+    if (err !== 1'b0 || data !== ID_VALUE) env.error($sformatf("ID read 0x%08h error %0b", data, err));
+
+    // The writes held in reset must not have landed
+    read_ok(env, REG_IRQ_ENABLE, data);
+    if (data !== 32'h0) env.error($sformatf("IRQ_ENABLE 0x%08h after a write held in reset", data));
+    read_ok(env, REG_CTRL, data);
+    if (data !== CTRL_RESET_VALUE)
+      env.error($sformatf("CTRL 0x%08h after a write held in reset", data));
+    read_ok(env, REG_STATUS, status);
+    env.note($sformatf("STATUS 0x%04h after reset", status[15:0]));
+    if (status[2:0] != ST_IDLE || status[13] !== 1'b1)
+      env.error($sformatf("STATUS 0x%04h after reset, IDLE with TAP_WRITE_OK expected", status[15:0]));
+    if (!rules.power_up_long_enough())
+      env.error($sformatf("first reset lasted %0d cycles", rules.power_up_edges));
+
+    // Every register the sequencer does not drive is at its reset value
+    foreach (regs.registers[i]) model_read(env, regs, regs.registers[i].address, 0, data);
+    env.note($sformatf("%0d registers read after the power-up reset", regs.registers.size()));
+    if (rules.jumped)
+      env.note($sformatf("pi_code jumped to 0 once, in cycle %0d", rules.jump_cycle));
+
+    // Bring the timing loop up and move the PI away from zero
+    wait_state(env, ST_BLIND, STATE_TIMEOUT, ready);
+    if (!ready) return;
+    for (int wait_count = 0; wait_count < 200; wait_count++) begin
+      code = int'(env.dut.pi_code);
+      if (code >= 24 && code <= 104) break;
+      env.wait_cycles(256);
+    end
+
+    // A later reset must walk the code, with no jump
+    env.note($sformatf("power-up reset walked %0d codes from pi_code %0d (-1 unknown)",
+                       rules.walked_codes, rules.start_code));
+    rules.walked_codes = 0;
+    reset_and_read(env, RESET_MIN_CYCLES);
+    env.note($sformatf("second reset walked %0d codes", rules.walked_codes));
+    if (rules.walked_codes < WALK_MINIMUM)
+      env.error($sformatf("the second reset walked only %0d codes", rules.walked_codes));
+    env.wait_cycles(512);
+
+    env.note($sformatf("reset rules: %0d faults%s", rules.faults,
+                       rules.faults > 0 ? {", first ", rules.first_fault} : ""));
+    if (rules.faults > 0) env.error($sformatf("reset rules broken: %s", rules.first_fault));
+  endtask
+
+  // Map pattern of a register, distinct for every word address
+  function automatic logic [31:0] map_pattern(logic [APB_ADDR_W-1:0] address);
+    return 32'h9E37_79B9 * (32'(address) + 32'd4) ^ 32'h00A5_5A00;
+  endfunction
+
+  // Aliases, address bits 1:0, byte strobes and neighbours of the newer registers
+  task automatic reg_map(amq_env env);
+    localparam logic [APB_ADDR_W-1:0] NEWER[3] = '{REG_RFI_CROSS, REG_RFI_CROSS_PLL, REG_BLW_CORNER};
+    localparam logic [APB_ADDR_W-1:0] READ_ONLY[2] = '{REG_BLW_GAIN, REG_BLW_TRIM};
+    localparam logic [APB_ADDR_W-1:0] NEIGHBOURS[6] = '{
+        12'h35C,
+        12'h370,
+        12'h374,
+        12'h39C,
+        12'h3AC,
+        12'h3FC
+    };
+    amq_reg_model regs = new();
+    amq_reg_info info;
+    logic [31:0] data;
+    int written = 0;
+
+    // Keep the line silent so that the sequencer stays in IDLE
+    env.plant.channel.disconnect();
+    env.note("register map, line silent");
+    env.reset(RESET_CYCLES);
+
+    // Give every RW register its own pattern, then read the whole map
+    foreach (regs.registers[i]) begin
+      info = regs.registers[i];
+      if (info.access != ACCESS_RW) continue;
+      model_write(env, regs, info.address, map_pattern(info.address), 4'hF,
+                  regs.tap_write_allowed(int'(ST_IDLE)));
+      written++;
+    end
+    foreach (regs.registers[i]) model_read(env, regs, regs.registers[i].address, 0, data);
+    env.note($sformatf("%0d registers written with their own patterns, %0d read back", written,
+                       regs.registers.size()));
+
+    // Reach the newer registers with address bits 1:0 set
+    foreach (NEWER[i]) begin
+      for (int low = 1; low < 4; low++) begin
+        model_write(env, regs, NEWER[i] | APB_ADDR_W'(low), map_pattern(NEWER[i] + 12'(low)), 4'hF);
+        model_read(env, regs, NEWER[i] | APB_ADDR_W'(3 - low), 0, data);
+        model_read(env, regs, NEWER[i], 0, data);
+      end
+    end
+    foreach (READ_ONLY[i]) begin
+      model_read(env, regs, READ_ONLY[i] | 12'h2, 1, data);
+      model_write(env, regs, READ_ONLY[i] | 12'h1, 32'hFFFF_FFFF, 4'hF);
+      model_read(env, regs, READ_ONLY[i], 1, data);
+    end
+    env.note("address bits 1:0 ignored, BLW_GAIN and BLW_TRIM refuse writes");
+
+    // Write the newer registers byte by byte
+    foreach (NEWER[i]) begin
+      for (int strobe = 0; strobe < 16; strobe++) begin
+        model_write(env, regs, NEWER[i], ~map_pattern(NEWER[i] + 12'(strobe)), 4'(strobe));
+        model_read(env, regs, NEWER[i], 0, data);
+      end
+    end
+    env.note("byte strobes of RFI_CROSS, RFI_CROSS_PLL and BLW_CORNER checked");
+
+    // Unmapped words around them
+    foreach (NEIGHBOURS[i]) begin
+      model_read(env, regs, NEIGHBOURS[i], 0, data);
+      model_write(env, regs, NEIGHBOURS[i], 32'hFFFF_FFFF, 4'hF);
+    end
+    foreach (regs.registers[i]) model_read(env, regs, regs.registers[i].address, 0, data);
+    env.note($sformatf("%0d unmapped neighbours refused, map unchanged", $size(NEIGHBOURS)));
+
+    // Every register at its reset value again
+    env.reset(RESET_CYCLES);
+    regs.reset();
+    foreach (regs.registers[i])
+      model_read(env, regs, regs.registers[i].address, regs.registers[i].reset_known, data);
+    env.note("reset values restored after the map patterns");
+  endtask
+
+  // Scan held while a cell pulls in during BLIND, seen through STATUS and TONE_STATUS
+  task automatic scan_pause_blind(amq_env env, int tone_count, bit held_pullin = 0);
+    localparam int RUN_CYCLES = 150_000;
+    localparam real TONE_HZ[2] = '{9.8e6, 23.5e6};
+    amq_scan_rules rules;
+    amq_pulse pulse = new();
+    logic [31:0] acq_cfg;
+    logic [31:0] status;
+    logic [31:0] tone_status;
+    real amplitude;
+    longint start;
+    longint next_report;
+    longint blind_cycles = 0;
+
+    // Key the tones from link start, each 6 dB under the signal
+    if (!setup_line(env, "10m", 0.0)) return;
+    if (!pulse.load(env.cable_file("cable_10m"))) begin
+      env.error("cable file unreadable");
+      return;
+    end
+    amplitude = $sqrt(received_power(pulse) / 2.0);
+    for (int k = 0; k < tone_count; k++) void'(env.plant.add_tone(amplitude, TONE_HZ[k]));
+    env.note($sformatf("%0d tones of amplitude %.4f from link start", tone_count, amplitude));
+    env.reset(RESET_CYCLES);
+
+    // Keep the link in BLIND, because no MSE is below a handover threshold of 0
+    write_ok(env, REG_MSE_HANDOVER, 32'h0);
+
+    // Keep every pull-in to its timeout, longer than a scan, with a detection threshold that
+    // no weight reaches
+    if (held_pullin) begin
+      write_ok(env, REG_RFI_DET_THR, 32'h0000_FFFF);
+      env.note("RFI_DET_THR at 0xFFFF: every pull-in runs to its timeout");
+    end
+    read_ok(env, REG_ACQ_CFG, acq_cfg);
+    rules = new(int'(acq_cfg[2:0]));
+    env.note($sformatf("scan of %0d symbols, polling STATUS and TONE_STATUS", rules.scan_symbols));
+
+    // Poll the two registers back to back
+    start = env.cycle();
+    next_report = start + longint'(REPORT_SYMBOLS);
+    while (env.cycle() - start < longint'(RUN_CYCLES)) begin
+      read_ok(env, REG_STATUS, status);
+      read_ok(env, REG_TONE_STATUS, tone_status);
+      rules.take(env.apb.done_cycle, status, tone_status);
+      if (status[2:0] == ST_BLIND) blind_cycles += 4;
+      if (env.cycle() >= next_report) begin
+        env.note($sformatf(
+                 "STATUS 0x%04h TONE_STATUS 0x%05h words 0x%06h 0x%06h: %0d pull-ins, %0d handovers (%0d checked, shortest gap %0d), %0d faults",
+                 status[15:0], tone_status[16:0], env.dut.tone0_freq, env.dut.tone1_freq,
+                 rules.pullins, rules.handovers, rules.checked_handovers, rules.shortest_gap,
+                 rules.faults));
+        next_report += longint'(REPORT_SYMBOLS);
+      end
+    end
+
+    // Judge, and fail a run that never exercised the rule
+    env.note($sformatf(
+             "%0d samples, about %0d cycles in BLIND, %0d BLIND samples with a pull-in, %0d pull-ins, %0d handovers, %0d checked, shortest gap %0d cycles",
+             rules.samples, blind_cycles, rules.blind_pullin_samples, rules.pullins,
+             rules.handovers, rules.checked_handovers, rules.shortest_gap));
+    if (rules.faults > 0)
+      env.error($sformatf("%0d scan rule faults, first %s", rules.faults, rules.first_fault));
+    if (rules.blind_pullin_samples == 0 || rules.checked_handovers == 0)
+      env.error("no pull-in in BLIND or no checked handover: the rule was not exercised");
+  endtask
+
+  // BLW gain, trim and gear as the registers show them through a link start and a restart
+  task automatic blw_registers(amq_env env);
+    localparam int LINK_TIMEOUT = 100_000;
+    localparam int HOLD_SYMBOLS = 20_000;
+    localparam int STATUS_BLW_FAST = 12;
+    localparam logic [31:0] GAIN_RESET = 32'h0000_1000;
+    localparam int GAIN_STEP_LSB = 64;
+    localparam int TRIM_STEP_LSB = 256;
+    logic [31:0] status;
+    logic [31:0] gain;
+    logic [31:0] trim;
+    logic [31:0] held_gain;
+    logic [31:0] held_trim;
+    longint start;
+    int state;
+    bit trained;
+    int gear_faults;
+    int gain_faults;
+    bit ready;
+
+    if (!setup_line(env, "10m", 0.0)) return;
+    env.reset(RESET_CYCLES);
+
+    // Start from the reset values of g and t
+    read_ok(env, REG_BLW_GAIN, gain);
+    read_ok(env, REG_BLW_TRIM, trim);
+    env.note($sformatf("after reset: BLW_GAIN 0x%04h BLW_TRIM 0x%04h", gain, trim));
+    if (gain !== GAIN_RESET || trim !== 32'h0)
+      env.error($sformatf("BLW_GAIN 0x%08h BLW_TRIM 0x%08h after reset", gain, trim));
+
+    // Follow the link to TRACK: g holds at 0.5 before TRAIN, and the fast gear runs in BLIND
+    // and TRAIN only. The gain is read ahead of STATUS, so a state seen before TRAIN covers it.
+    trained = 0;
+    gear_faults = 0;
+    gain_faults = 0;
+    start = env.cycle();
+    state = int'(ST_IDLE);
+    while (env.cycle() - start < longint'(LINK_TIMEOUT) && state != int'(ST_TRACK)) begin
+      read_ok(env, REG_BLW_GAIN, gain);
+      read_ok(env, REG_STATUS, status);
+      state = int'(status[2:0]);
+      if (state == int'(ST_TRAIN) || state == int'(ST_TRACK)) trained = 1;
+      if (!trained && gain !== GAIN_RESET) begin
+        if (gain_faults == 0)
+          env.error($sformatf("BLW_GAIN 0x%04h before TRAIN, in state %0d", gain, state));
+        gain_faults++;
+      end
+      if ((state == int'(ST_BLIND) || state == int'(ST_TRAIN)) != status[STATUS_BLW_FAST] &&
+          state inside {int'(ST_BLIND), int'(ST_TRAIN), int'(ST_TRACK)}) begin
+        if (gear_faults == 0)
+          env.error($sformatf("STATUS 0x%04h: BLW_FAST %0b in state %0d", status[15:0],
+                              status[STATUS_BLW_FAST], state));
+        gear_faults++;
+      end
+      env.wait_cycles(16);
+    end
+    env.note($sformatf("state %0d after %0d cycles, BLW_GAIN 0x%04h (g %.3f), pga_gain %0d",
+                       state, env.cycle() - start, gain, real'($signed(gain[15:0])) / 8192.0,
+                       env.dut.pga_gain));
+    if (state != int'(ST_TRACK)) begin
+      env.error("no TRACK within the link timeout");
+      return;
+    end
+    read_ok(env, REG_STATUS, status);
+    if (status[STATUS_BLW_FAST] !== 1'b0)
+      env.error($sformatf("STATUS 0x%04h: fast gear in TRACK", status[15:0]));
+
+    // Clear BLW_EN in TRACK: g and t hold
+    write_ok(env, REG_CTRL, CTRL_RESET_VALUE & ~CTRL_BLW_EN);
+    env.wait_cycles(16);
+    read_ok(env, REG_BLW_GAIN, held_gain);
+    read_ok(env, REG_BLW_TRIM, held_trim);
+    env.wait_cycles(HOLD_SYMBOLS);
+    read_ok(env, REG_BLW_GAIN, gain);
+    read_ok(env, REG_BLW_TRIM, trim);
+    env.note($sformatf("BLW_EN cleared for %0d symbols: gain 0x%04h to 0x%04h, trim 0x%04h to 0x%04h",
+                       HOLD_SYMBOLS, held_gain, gain, held_trim, trim));
+    if (gain !== held_gain || trim !== held_trim)
+      env.error("BLW gain or trim moved with BLW_EN cleared");
+
+    // Restart: g and t return to 0.5 and 0
+    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE & ~CTRL_BLW_EN) | CTRL_RESTART);
+    read_ok(env, REG_BLW_GAIN, gain);
+    read_ok(env, REG_BLW_TRIM, trim);
+    read_ok(env, REG_STATUS, status);
+    env.note($sformatf("after a restart: BLW_GAIN 0x%04h BLW_TRIM 0x%04h STATUS 0x%04h", gain, trim,
+                       status[15:0]));
+    if (gain !== GAIN_RESET || trim !== 32'h0)
+      env.error($sformatf("BLW_GAIN 0x%08h BLW_TRIM 0x%08h after a restart", gain, trim));
+
+    // Relink and restart with the estimator on. One write still in flight may land after the
+    // restart, so allow one largest gain step (4 |e| below A) and one largest trim step.
+    write_ok(env, REG_CTRL, CTRL_RESET_VALUE);
+    wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+    if (!ready) return;
+    write_ok(env, REG_CTRL, CTRL_RESET_VALUE | CTRL_RESTART);
+    env.wait_cycles(8);
+    read_ok(env, REG_BLW_GAIN, gain);
+    read_ok(env, REG_BLW_TRIM, trim);
+    env.note($sformatf("after a restart with BLW_EN set: BLW_GAIN 0x%04h BLW_TRIM 0x%04h", gain,
+                       trim));
+    if (magnitude(real'($signed(gain[15:0]) - $signed(GAIN_RESET[15:0]))) > real'(GAIN_STEP_LSB) ||
+        magnitude(real'($signed(trim[15:0]))) > real'(TRIM_STEP_LSB))
+      env.error($sformatf("BLW_GAIN 0x%04h BLW_TRIM 0x%04h after a restart with BLW_EN set", gain,
+                          trim));
+    env.note($sformatf("%0d gear faults, %0d gain faults before TRAIN", gear_faults, gain_faults));
   endtask
 
   // Access against the register model, errors and read data

@@ -163,4 +163,5 @@ test misses is named in its row.
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | Signal loss after a failed round | The rule that a round of four classes ending with bad activity windows is signal loss is proved in `make formal`, but no top-level test reaches it, because the activity rule drops a dead cable first in every test. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
+| `top/blw_registers`, `_s2` | A software restart while `CTRL.BLW_EN` is 0 leaves the BLW gain g where it was (`BLW_GAIN` 0x0c32 and 0x0c42 instead of 0x1000), while the trim returns to 0. The specification re-initializes g to 0.5 on every restart, and the same restart with `BLW_EN` set does so. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
