@@ -322,8 +322,9 @@ reset: the held values, the walk of ``pi_code`` toward 0 along the shorter way,
 a code of 0 from the 65th cycle of reset, and at most one jump to 0 within the
 first 64 cycles of the first reset after power-up. The scan rules follow
 ``STATUS`` and ``TONE_STATUS``, read back to back every four cycles. While a
-cell pulls in during BLIND the scan must not run, and because a held scan is
-dropped, every handover in BLIND must come at least one whole scan
+cell pulls in during BLIND the scan must not run, and in TRAIN and TRACK a
+pull-in holds it for its first ``RFI_FREEZE`` symbols only. Because a held
+scan is dropped, every handover must come at least one whole scan
 (1,024 · 2^``ACQ_CFG.AVERAGE`` symbols) after the scan was last held.
 
 =========================  ================================================  ==========================================
@@ -335,7 +336,11 @@ Tests                      Stimulus                                          Pas
 ``reg_map``                a pattern in every RW register, address bits      register model on every read, no alias
                            1:0 set, byte strobes, unmapped neighbours
 ``scan_pause_blind``,      one or two -6 dB tones from link start on 10 m,   scan rules hold, and at least one checked
-``scan_pause_blind_two``   ``MSE_HANDOVER`` at 0 to hold BLIND               handover and one BLIND pull-in are seen
+``scan_pause_blind_two``   ``MSE_HANDOVER`` at 0 to hold BLIND, in the       handover and one BLIND pull-in are seen
+                           ``_held`` variants every pull-in held to its
+                           timeout by an unreachable ``RFI_DET_THR``
+``scan_pause_track``       two -6 dB tones keyed in TRACK on 10 m, every     scan rules hold, and at least one checked
+                           pull-in held to its timeout                       handover in TRAIN or TRACK is seen
 ``blw_registers``          10 m link start, ``CTRL.BLW_EN`` cleared in       ``BLW_GAIN`` at 0x1000 before TRAIN,
                            TRACK, software restart                           ``BLW_FAST`` only in BLIND and TRAIN, g and
                                                                              t held, reset values after the restart

@@ -758,10 +758,12 @@ package amq_model_pkg;
   // Acquisition scan schedule, from samples of STATUS and TONE_STATUS
   //
   // The scan is held while a cell pulls in during BLIND, while a run is flagged, while both
-  // cells are busy and outside BLIND, TRAIN and TRACK. A held scan is dropped, so a handover
-  // needs one whole scan of unheld symbols after the hold ends. Handovers are checked only
-  // after a stretch in BLIND alone, because in TRAIN and TRACK a pull-in holds the scan only
-  // for the first RFI_FREEZE symbols, which the registers do not show.
+  // cells are busy and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a pull-in holds it
+  // only for its first RFI_FREEZE symbols. A held scan is dropped, so a handover needs one
+  // whole scan of unheld symbols after the hold ends. A pull-in that began in BLIND and runs
+  // on into TRAIN leaves the schedule open, because the specification does not say whether
+  // its BLIND symbols count toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze
+  // length.
   class amq_scan_rules;
     localparam int CELLS = 2;
     localparam int DWELL = 128;
@@ -771,11 +773,15 @@ package amq_model_pkg;
     localparam int SAMPLE_SLACK = 4;
 
     int scan_symbols;
+    int freeze_symbols;
     bit known;
+    longint last_cycle;
     bit busy[CELLS];
     bit tracking[CELLS];
+    longint pullin_start[CELLS];
+    bit pullin_blind[CELLS];
     longint last_held;
-    bit blind_only;
+    bit schedule_known;
     bit busy_scan_before;
 
     // Evidence and faults
@@ -784,26 +790,33 @@ package amq_model_pkg;
     int pullins;
     int handovers;
     int checked_handovers;
+    int checked_tracking;
     longint shortest_gap;
     int busy_while_paused;
     longint faults;
     string first_fault;
 
-    function new(int average);
+    // A freeze length of 0 leaves TRAIN and TRACK unchecked
+    function new(int average, int freeze = 0);
       scan_symbols = GROUPS * DWELL * (1 << average);
+      freeze_symbols = freeze;
       known = 0;
+      last_cycle = -1;
       foreach (busy[c]) begin
         busy[c] = 0;
         tracking[c] = 0;
+        pullin_start[c] = -1;
+        pullin_blind[c] = 0;
       end
       last_held = -1;
-      blind_only = 0;
+      schedule_known = 0;
       busy_scan_before = 0;
       samples = 0;
       blind_pullin_samples = 0;
       pullins = 0;
       handovers = 0;
       checked_handovers = 0;
+      checked_tracking = 0;
       shortest_gap = -1;
       busy_while_paused = 0;
       faults = 0;
@@ -822,9 +835,13 @@ package amq_model_pkg;
     function void take(longint cycle, logic [31:0] status, logic [31:0] tone_status);
       int state = int'(status[2:0]);
       bit run_flag = status[10];
+      bit in_blind = (state == int'(ST_BLIND));
+      bit decided = (state == int'(ST_TRAIN) || state == int'(ST_TRACK));
       bit now_busy[CELLS];
       bit now_tracking[CELLS];
       bit pulling_in = 0;
+      bit frozen = 0;
+      bit open_schedule = 0;
       bit held;
       bit scanning = tone_status[16];
 
@@ -839,9 +856,11 @@ package amq_model_pkg;
       for (int c = 0; c < CELLS; c++) begin
         if (known && now_busy[c] && !busy[c]) begin
           handovers++;
-          if (state == int'(ST_BLIND) && blind_only && last_held >= 0) begin
+          if ((in_blind || (decided && freeze_symbols > 0)) && schedule_known && last_held >= 0)
+          begin
             longint gap = cycle - last_held;
             checked_handovers++;
+            if (decided) checked_tracking++;
             if (shortest_gap < 0 || gap < shortest_gap) shortest_gap = gap;
             if (gap + SAMPLE_SLACK < longint'(scan_symbols))
               fault(cycle, $sformatf(
@@ -852,14 +871,25 @@ package amq_model_pkg;
                     ));
           end
         end
-        if (known && now_busy[c] && !now_tracking[c] && !(busy[c] && !tracking[c])) pullins++;
+      end
+
+      // Start each pull-in no later than the sample after the last one without it
+      for (int c = 0; c < CELLS; c++) begin
+        if (now_busy[c] && !now_tracking[c]) begin
+          if (!(known && busy[c] && !tracking[c])) begin
+            pullins++;
+            pullin_start[c] = known ? last_cycle + 1 : cycle;
+            pullin_blind[c] = in_blind;
+          end
+          if (decided && pullin_blind[c]) open_schedule = 1;
+          else if (decided && cycle - pullin_start[c] < longint'(freeze_symbols)) frozen = 1;
+        end
       end
 
       // Hold the scan, and look for a scan that runs through a BLIND pull-in
-      held = run_flag || (now_busy[0] && now_busy[1]) ||
-          !(state inside {int'(ST_BLIND), int'(ST_TRAIN), int'(ST_TRACK)}) ||
-          (state == int'(ST_BLIND) && pulling_in);
-      if (state == int'(ST_BLIND) && pulling_in) begin
+      held = run_flag || (now_busy[0] && now_busy[1]) || !(in_blind || decided) ||
+          (in_blind && pulling_in) || frozen;
+      if (in_blind && pulling_in) begin
         blind_pullin_samples++;
         if (scanning && busy_scan_before) begin
           busy_while_paused++;
@@ -871,14 +901,14 @@ package amq_model_pkg;
         busy_scan_before = 0;
       end
       if (held) begin
-        last_held  = cycle;
-        blind_only = 1;
-      end else if (state != int'(ST_BLIND)) begin
-        blind_only = 0;
+        last_held = cycle;
+        schedule_known = 1;
       end
+      if (open_schedule || (decided && freeze_symbols == 0)) schedule_known = 0;
 
       busy = now_busy;
       tracking = now_tracking;
+      last_cycle = cycle;
       known = 1;
     endfunction
   endclass

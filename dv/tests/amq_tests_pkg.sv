@@ -53,6 +53,7 @@ package amq_tests_pkg;
       "scan_pause_blind_held": scan_pause_blind(env, 1, 1);
       "scan_pause_blind_held_two": scan_pause_blind(env, 2, 1);
       "blw_registers": blw_registers(env);
+      "scan_pause_track": scan_pause_track(env);
       default: found = 0;
     endcase
   endtask
@@ -535,6 +536,66 @@ package amq_tests_pkg;
       env.error($sformatf("BLW_GAIN 0x%04h BLW_TRIM 0x%04h after a restart with BLW_EN set", gain,
                           trim));
     env.note($sformatf("%0d gear faults, %0d gain faults before TRAIN", gear_faults, gain_faults));
+  endtask
+
+  // Scan held for the first RFI_FREEZE symbols of each pull-in in TRACK
+  task automatic scan_pause_track(amq_env env);
+    localparam int LINK_TIMEOUT = 100_000;
+    localparam int RUN_CYCLES = 120_000;
+    localparam real TONE_HZ[2] = '{9.8e6, 23.5e6};
+    amq_scan_rules rules;
+    amq_pulse pulse = new();
+    logic [31:0] acq_cfg;
+    logic [31:0] freeze;
+    logic [31:0] status;
+    logic [31:0] tone_status;
+    real amplitude;
+    real keyed_ns;
+    longint start;
+    longint next_report;
+    bit ready;
+
+    if (!setup_line(env, "10m", 0.0)) return;
+    if (!pulse.load(env.cable_file("cable_10m"))) begin
+      env.error("cable file unreadable");
+      return;
+    end
+    amplitude = $sqrt(received_power(pulse) / 2.0);
+    env.reset(RESET_CYCLES);
+    wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+    if (!ready) return;
+
+    // Keep every pull-in to its timeout, then key two tones
+    write_ok(env, REG_RFI_DET_THR, 32'h0000_FFFF);
+    read_ok(env, REG_ACQ_CFG, acq_cfg);
+    read_ok(env, REG_RFI_FREEZE, freeze);
+    rules = new(int'(acq_cfg[2:0]), int'(freeze[19:0]));
+    keyed_ns = env.plant.sample_time(env.cycle() - 1);
+    foreach (TONE_HZ[k]) void'(env.plant.add_tone(amplitude, TONE_HZ[k], 0.0, keyed_ns));
+    env.note($sformatf("two tones of amplitude %.4f keyed in TRACK, scan %0d and freeze %0d symbols",
+                       amplitude, rules.scan_symbols, rules.freeze_symbols));
+
+    // Poll the two registers back to back
+    start = env.cycle();
+    next_report = start + longint'(REPORT_SYMBOLS);
+    while (env.cycle() - start < longint'(RUN_CYCLES)) begin
+      read_ok(env, REG_STATUS, status);
+      read_ok(env, REG_TONE_STATUS, tone_status);
+      rules.take(env.apb.done_cycle, status, tone_status);
+      if (env.cycle() >= next_report) begin
+        env.note($sformatf(
+                 "STATUS 0x%04h TONE_STATUS 0x%05h: %0d pull-ins, %0d handovers (%0d checked, %0d in TRAIN or TRACK, shortest gap %0d), %0d faults",
+                 status[15:0], tone_status[16:0], rules.pullins, rules.handovers,
+                 rules.checked_handovers, rules.checked_tracking, rules.shortest_gap,
+                 rules.faults));
+        next_report += longint'(REPORT_SYMBOLS);
+      end
+    end
+
+    if (rules.faults > 0)
+      env.error($sformatf("%0d scan rule faults, first %s", rules.faults, rules.first_fault));
+    if (rules.checked_tracking == 0)
+      env.error("no checked handover in TRAIN or TRACK: the rule was not exercised");
   endtask
 
   // Access against the register model, errors and read data
