@@ -757,13 +757,13 @@ package amq_model_pkg;
 
   // Acquisition scan schedule, from samples of STATUS and TONE_STATUS
   //
-  // The scan is held while a cell pulls in during BLIND, while a run is flagged, while both
-  // cells are busy and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a pull-in holds it
-  // only for its first RFI_FREEZE symbols. A held scan is dropped, so a handover needs one
-  // whole scan of unheld symbols after the hold ends. A pull-in that began in BLIND and runs
-  // on into TRAIN leaves the schedule open, because the specification does not say whether
-  // its BLIND symbols count toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze
-  // length.
+  // A scan hands over at most one word, to the lowest-numbered free cell. The scan is held
+  // while a cell pulls in during BLIND, while a run is flagged, while both cells are busy and
+  // outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a pull-in holds it only for its first
+  // RFI_FREEZE symbols. A held scan is dropped, so a handover needs one whole scan of unheld
+  // symbols after the hold ends. A pull-in that began in BLIND and runs on into TRAIN leaves
+  // the schedule open, because the specification does not say whether its BLIND symbols count
+  // toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze length.
   class amq_scan_rules;
     localparam int CELLS = 2;
     localparam int DWELL = 128;
@@ -851,6 +851,12 @@ package amq_model_pkg;
         now_tracking[c] = tone_status[8*c+2];
         if (now_busy[c] && !now_tracking[c]) pulling_in = 1;
       end
+
+      // Hand over once per scan, to the lowest-numbered free cell
+      if (known && now_busy[0] && !busy[0] && now_busy[1] && !busy[1])
+        fault(cycle, "both cells handed over within one sample");
+      if (known && now_busy[1] && !busy[1] && !busy[0])
+        fault(cycle, "cell 1 handed over while cell 0 was free");
 
       // Check every handover against the end of the latest hold
       for (int c = 0; c < CELLS; c++) begin
