@@ -757,13 +757,13 @@ package amq_model_pkg;
 
   // Acquisition scan schedule, from samples of STATUS and TONE_STATUS
   //
-  // A scan hands over at most one word, to the lowest-numbered free cell. The scan is held
-  // while a cell pulls in during BLIND, while a run is flagged, while both cells are busy and
-  // outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a pull-in holds it only for its first
-  // RFI_FREEZE symbols. A held scan is dropped, so a handover needs one whole scan of unheld
-  // symbols after the hold ends. A pull-in that began in BLIND and runs on into TRAIN leaves
-  // the schedule open, because the specification does not say whether its BLIND symbols count
-  // toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze length.
+  // A scan hands over at most one word k · 2^17 (k from 1 to 63), to the lowest-numbered free
+  // cell. The scan is held while a cell pulls in during BLIND, while a run is flagged, while
+  // both cells are busy and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a pull-in holds
+  // it only for its first RFI_FREEZE symbols. A held scan is dropped, so a handover needs one
+  // whole scan of unheld symbols after the hold ends. A pull-in that began in BLIND and runs on
+  // into TRAIN leaves the schedule open, because the specification does not say whether its
+  // BLIND symbols count toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze length.
   class amq_scan_rules;
     localparam int CELLS = 2;
     localparam int DWELL = 128;
@@ -783,6 +783,14 @@ package amq_model_pkg;
     longint last_held;
     bit schedule_known;
     bit busy_scan_before;
+
+    // Latest cycle in which each word port held a bin word, and that bin
+    longint bin_word_cycle[CELLS];
+    int bin_word[CELLS];
+    bit word_known[CELLS];
+    logic [NCO_W-1:0] last_word[CELLS];
+    int handed_bins[$];
+    longint handed_after[CELLS];
 
     // Evidence and faults
     int samples;
@@ -807,6 +815,11 @@ package amq_model_pkg;
         tracking[c] = 0;
         pullin_start[c] = -1;
         pullin_blind[c] = 0;
+        bin_word_cycle[c] = -1;
+        bin_word[c] = -1;
+        handed_after[c] = -1;
+        word_known[c] = 0;
+        last_word[c] = '0;
       end
       last_held = -1;
       schedule_known = 0;
@@ -831,6 +844,36 @@ package amq_model_pkg;
       end
     endfunction
 
+    // Take the word ports of one cycle: a handover loads bin k as k · 2^17, k from 1 to 63
+    function void take_words(longint cycle, logic [NCO_W-1:0] word0, logic [NCO_W-1:0] word1);
+      logic [NCO_W-1:0] words[CELLS] = '{word0, word1};
+      for (int c = 0; c < CELLS; c++) begin
+        if ($isunknown(words[c])) continue;
+        if (word_known[c] && words[c] != last_word[c] && words[c][16:0] == '0 &&
+            words[c][NCO_W-1:17] != '0 && !words[c][NCO_W-1]) begin
+          bin_word_cycle[c] = cycle;
+          bin_word[c] = int'(words[c][NCO_W-1:17]);
+        end
+        last_word[c]  = words[c];
+        word_known[c] = 1;
+      end
+    endfunction
+
+    // Judge the word of a handover one sample later, since the port may lag the status bit
+    local function void check_words(longint cycle);
+      for (int c = 0; c < CELLS; c++) begin
+        if (handed_after[c] < 0) continue;
+        if (bin_word_cycle[c] > handed_after[c] - SAMPLE_SLACK) begin
+          handed_bins.push_back(bin_word[c]);
+        end else if (!(last_word[c][16:0] == '0 && last_word[c][NCO_W-1:17] != '0 &&
+                       !last_word[c][NCO_W-1])) begin
+          fault(cycle, $sformatf("cell %0d handed over with no bin word on its port (0x%06h)", c,
+                                 last_word[c]));
+        end
+        handed_after[c] = -1;
+      end
+    endfunction
+
     // Take STATUS read two cycles before TONE_STATUS, which was read in the given cycle
     function void take(longint cycle, logic [31:0] status, logic [31:0] tone_status);
       int state = int'(status[2:0]);
@@ -846,6 +889,7 @@ package amq_model_pkg;
       bit scanning = tone_status[16];
 
       samples++;
+      check_words(cycle);
       for (int c = 0; c < CELLS; c++) begin
         now_busy[c] = tone_status[8*c+1];
         now_tracking[c] = tone_status[8*c+2];
@@ -862,6 +906,7 @@ package amq_model_pkg;
       for (int c = 0; c < CELLS; c++) begin
         if (known && now_busy[c] && !busy[c]) begin
           handovers++;
+          handed_after[c] = last_cycle;
           if ((in_blind || (decided && freeze_symbols > 0)) && schedule_known && last_held >= 0)
           begin
             longint gap = cycle - last_held;

@@ -363,6 +363,21 @@ package amq_tests_pkg;
     env.note("reset values restored after the map patterns");
   endtask
 
+  // Feed the tone word ports to the scan rules at every edge
+  task automatic watch_scan_words(amq_env env, amq_scan_rules rules);
+    forever begin
+      @(posedge env.dut.clk);
+      rules.take_words(env.cycle() - 1, env.dut.tone0_freq, env.dut.tone1_freq);
+    end
+  endtask
+
+  // Bins handed over, as a list for the log
+  function automatic string bin_list(amq_scan_rules rules);
+    string text = "";
+    foreach (rules.handed_bins[i]) text = {text, $sformatf(" %0d", rules.handed_bins[i])};
+    return text == "" ? " none" : text;
+  endfunction
+
   // Scan held while a cell pulls in during BLIND, seen through STATUS and TONE_STATUS
   task automatic scan_pause_blind(amq_env env, int tone_count, bit held_pullin = 0);
     localparam int RUN_CYCLES = 150_000;
@@ -399,6 +414,9 @@ package amq_tests_pkg;
     end
     read_ok(env, REG_ACQ_CFG, acq_cfg);
     rules = new(int'(acq_cfg[2:0]));
+    fork
+      watch_scan_words(env, rules);
+    join_none
     env.note($sformatf("scan of %0d symbols, polling STATUS and TONE_STATUS", rules.scan_symbols));
 
     // Poll the two registers back to back
@@ -424,6 +442,7 @@ package amq_tests_pkg;
              "%0d samples, about %0d cycles in BLIND, %0d BLIND samples with a pull-in, %0d pull-ins, %0d handovers, %0d checked, shortest gap %0d cycles",
              rules.samples, blind_cycles, rules.blind_pullin_samples, rules.pullins,
              rules.handovers, rules.checked_handovers, rules.shortest_gap));
+    env.note($sformatf("bins handed over:%s", bin_list(rules)));
     if (rules.faults > 0)
       env.error($sformatf("%0d scan rule faults, first %s", rules.faults, rules.first_fault));
     if (rules.blind_pullin_samples == 0 || rules.checked_handovers == 0)
@@ -570,6 +589,9 @@ package amq_tests_pkg;
     read_ok(env, REG_ACQ_CFG, acq_cfg);
     read_ok(env, REG_RFI_FREEZE, freeze);
     rules = new(int'(acq_cfg[2:0]), int'(freeze[19:0]));
+    fork
+      watch_scan_words(env, rules);
+    join_none
     keyed_ns = env.plant.sample_time(env.cycle() - 1);
     foreach (TONE_HZ[k]) void'(env.plant.add_tone(amplitude, TONE_HZ[k], 0.0, keyed_ns));
     env.note($sformatf("two tones of amplitude %.4f keyed in TRACK, scan %0d and freeze %0d symbols",
@@ -592,6 +614,7 @@ package amq_tests_pkg;
       end
     end
 
+    env.note($sformatf("bins handed over:%s", bin_list(rules)));
     if (rules.faults > 0)
       env.error($sformatf("%0d scan rule faults, first %s", rules.faults, rules.first_fault));
     if (rules.checked_tracking == 0)
