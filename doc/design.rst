@@ -344,6 +344,8 @@ Tests                      Stimulus                                          Pas
 ``blw_registers``          10 m link start, ``CTRL.BLW_EN`` cleared in       ``BLW_GAIN`` at 0x1000 before TRAIN,
                            TRACK, software restart                           ``BLW_FAST`` only in BLIND and TRAIN, g and
                                                                              t held, reset values after the restart
+``blw_retrain_hold``       10 m link, retrain from TRACK with                ``BLW_GAIN`` unchanged and ``BLW_FAST`` set
+                           ``MSE_HANDOVER`` at 0, 40,000 symbols of BLIND    through BLIND
 =========================  ================================================  ==========================================
 
 The Verilator runs of ``reset_power_up`` start from random register values on

@@ -53,6 +53,7 @@ package amq_tests_pkg;
       "scan_pause_blind_held": scan_pause_blind(env, 1, 1);
       "scan_pause_blind_held_two": scan_pause_blind(env, 2, 1);
       "blw_registers": blw_registers(env);
+      "blw_retrain_hold": blw_retrain_hold(env);
       "scan_pause_track": scan_pause_track(env);
       default: found = 0;
     endcase
@@ -619,6 +620,71 @@ package amq_tests_pkg;
       env.error($sformatf("%0d scan rule faults, first %s", rules.faults, rules.first_fault));
     if (rules.checked_tracking == 0)
       env.error("no checked handover in TRAIN or TRACK: the rule was not exercised");
+  endtask
+
+  // BLW gain held through the BLIND that follows a retrain
+  task automatic blw_retrain_hold(amq_env env);
+    localparam int LINK_TIMEOUT = 100_000;
+    localparam int HOLD_SYMBOLS = 40_000;
+    localparam int FLUSH_CYCLES = 8;
+    localparam int STATUS_BLW_FAST = 12;
+    logic [31:0] status;
+    logic [31:0] gain;
+    logic [31:0] entry_gain;
+    logic [31:0] trim;
+    logic [31:0] entry_trim;
+    longint start;
+    int samples;
+    int moves;
+    int gear_faults;
+    bit ready;
+
+    if (!setup_line(env, "10m", 0.0)) return;
+    env.reset(RESET_CYCLES);
+    wait_state(env, ST_TRACK, LINK_TIMEOUT, ready);
+    if (!ready) return;
+
+    // Retrain at once and stay in BLIND
+    write_ok(env, REG_MSE_HANDOVER, 32'h0);
+    write_ok(env, REG_ALARM_DWELL, 32'd16);
+    write_ok(env, REG_MSE_ALARM, 32'h0);
+    wait_state(env, ST_BLIND, 1_000, ready);
+    if (!ready) return;
+
+    // Let updates from TRACK still in flight land, then take g at entry
+    env.wait_cycles(FLUSH_CYCLES);
+    read_ok(env, REG_BLW_GAIN, entry_gain);
+    read_ok(env, REG_BLW_TRIM, entry_trim);
+    env.note($sformatf("BLIND after a retrain: BLW_GAIN 0x%04h BLW_TRIM 0x%04h", entry_gain,
+                       entry_trim));
+
+    // Poll g and the gear through BLIND: the gain step is 0 there
+    samples = 0;
+    moves = 0;
+    gear_faults = 0;
+    start = env.cycle();
+    while (env.cycle() - start < longint'(HOLD_SYMBOLS)) begin
+      read_ok(env, REG_BLW_GAIN, gain);
+      read_ok(env, REG_STATUS, status);
+      if (status[2:0] != ST_BLIND) break;
+      samples++;
+      if (gain !== entry_gain) begin
+        if (moves == 0)
+          env.error($sformatf("BLW_GAIN 0x%04h in BLIND, 0x%04h at entry", gain, entry_gain));
+        moves++;
+      end
+      if (status[STATUS_BLW_FAST] !== 1'b1) begin
+        if (gear_faults == 0)
+          env.error($sformatf("STATUS 0x%04h: no fast gear in BLIND", status[15:0]));
+        gear_faults++;
+      end
+      env.wait_cycles(60);
+    end
+    read_ok(env, REG_BLW_TRIM, trim);
+    env.note($sformatf(
+             "%0d samples in BLIND over %0d cycles: %0d with another gain, %0d without the fast gear, BLW_TRIM 0x%04h to 0x%04h",
+             samples, env.cycle() - start, moves, gear_faults, entry_trim, trim));
+    if (samples < HOLD_SYMBOLS / 128) env.error("BLIND ended before the hold was measured");
   endtask
 
   // Access against the register model, errors and read data
