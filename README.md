@@ -202,4 +202,5 @@ test misses is named in its row.
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
+| `top/blw_registers`, `_s2` | A software restart while `CTRL.BLW_EN` is 0 leaves the BLW gain g where it was (`BLW_GAIN` 0x0c32 and 0x0c42 instead of 0x1000), while the trim returns to 0. The specification re-initializes g to 0.5 on every restart, and the same restart with `BLW_EN` set does so. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
