@@ -111,51 +111,89 @@ module tb;
   localparam int RAW_FRAC = WEIGHT_FRAC + GRADIENT_FRAC;
   localparam int POWER_FRAC = 12;
   localparam int DETECTOR_FRAC = 20;
+  localparam longint POWER_TOP = 2 ** POWER_W - 1;
+  localparam longint POWER_FLOOR = 2 ** (POWER_FRAC - 8);
   localparam longint DETECTOR_TOP = 2 ** 28 - 1;
   localparam longint DETECTOR_BOTTOM = -(2 ** 28);
   bit check_detector;
-  bit detector_due;
-  longint detector_expected;
+  bit formed_keep;
+  bit formed_due;
+  longint formed_value;
+  bit held_keep;
+  bit held_due;
+  longint held_value;
   int detector_checks;
+  int detector_dropped;
   int detector_mismatches;
-  int detector_at_top;
-  int detector_at_bottom;
-  int detector_unflagged;
+  int detector_floor;
+  longint detector_largest;
 
-  // Check each normalized detector against max(|w|^2, 2^-8) rounded down to a power of two.
-  // The detector register and the clip port are sampled before the edge, so the value
-  // predicted at one edge is compared at the next.
-  always @(posedge clk) begin
+  // Form the expected detector from the weight in the product and the gradient.
+  // The power is the spec's |w|^2, rounded down to U4.12 and saturated, never
+  // the design's own register.
+  function automatic longint expected_detector(longint weight_re_code, longint weight_im_code,
+                                               longint gradient_re_code,
+                                               longint gradient_im_code, output bit at_floor);
     longint raw;
     longint power_code;
+    longint value;
     int exponent;
-    if (check_detector && detector_due) begin
-      detector_checks++;
-      if (longint'(dut.detector) != detector_expected) begin
+    raw = gradient_im_code * weight_re_code - gradient_re_code * weight_im_code;
+    power_code = (weight_re_code * weight_re_code + weight_im_code * weight_im_code) >>>
+        (2 * WEIGHT_FRAC - POWER_FRAC);
+    if (power_code > POWER_TOP) power_code = POWER_TOP;
+    at_floor = power_code < 2 * POWER_FLOOR;
+    if (power_code < POWER_FLOOR) power_code = POWER_FLOOR;
+    exponent = 0;
+    while (2 ** (exponent + 1) <= power_code) exponent++;
+    value = (raw <<< (DETECTOR_FRAC + POWER_FRAC - RAW_FRAC)) >>> exponent;
+    if (value > DETECTOR_TOP) value = DETECTOR_TOP;
+    if (value < DETECTOR_BOTTOM) value = DETECTOR_BOTTOM;
+    return value;
+  endfunction
+
+  // Follow each detector through its two stages. One formed in a cycle of pause
+  // or flush, or still in the pipeline when one starts, must never become valid.
+  // Signals are sampled before the edge.
+  always @(posedge clk) begin
+    bit interrupted;
+    bit at_floor;
+    if (check_detector) begin
+      interrupted = (pullin && run_active) || (busy && preset_load);
+
+      // Compare the detector formed two cycles ago
+      if (held_due && held_keep) begin
+        detector_checks++;
+        if (!dut.detector_valid || longint'(dut.detector) != held_value) begin
+          detector_mismatches++;
+          if (detector_mismatches <= 5)
+            $display("  detector %0d, valid %0b, where %0d is expected", longint'(dut.detector),
+                     dut.detector_valid, held_value);
+        end
+        if (held_value > detector_largest) detector_largest = held_value;
+        if (-held_value > detector_largest) detector_largest = -held_value;
+      end else if (dut.detector_valid) begin
         detector_mismatches++;
         if (detector_mismatches <= 5)
-          $display(
-              "  detector %0d where %0d is expected", longint'(dut.detector), detector_expected
-          );
+          $display("  detector %0d valid where none is due", longint'(dut.detector));
       end
-    end
-    detector_due = check_detector && dut.detector_raw_valid && dut.running;
-    if (detector_due) begin
-      raw = longint'(dut.detector_raw);
-      power_code = longint'(dut.power);
-      if (power_code < 2 ** (POWER_FRAC - 8)) power_code = 2 ** (POWER_FRAC - 8);
-      exponent = 0;
-      while (2 ** (exponent + 1) <= power_code) exponent++;
-      detector_expected = (raw <<< (DETECTOR_FRAC + POWER_FRAC - RAW_FRAC)) >>> exponent;
-      if (detector_expected > DETECTOR_TOP) begin
-        detector_expected = DETECTOR_TOP;
-        detector_at_top++;
-        if (!clip) detector_unflagged++;
-      end else if (detector_expected < DETECTOR_BOTTOM) begin
-        detector_expected = DETECTOR_BOTTOM;
-        detector_at_bottom++;
-        if (!clip) detector_unflagged++;
+      if (held_due && !held_keep) detector_dropped++;
+
+      // Advance the pipeline
+      held_due   = formed_due;
+      held_keep  = formed_keep && !interrupted && busy;
+      held_value = formed_value;
+      formed_due = dut.gradient_valid && dut.running;
+      if (formed_due) begin
+        formed_value = expected_detector(longint'(weight_re), longint'(weight_im),
+                                         longint'(dut.gradient_re), longint'(dut.gradient_im),
+                                         at_floor);
+        formed_keep  = !interrupted;
+        if (at_floor && !interrupted) detector_floor++;
       end
+    end else begin
+      formed_due = 1'b0;
+      held_due   = 1'b0;
     end
   end
 
@@ -682,35 +720,46 @@ module tb;
     expect_true(locked_at > 0, "weak tone locks within 40000 symbols");
   endtask
 
-  // Detector bounds on a strong tone whose pull-in a run interrupts
+  // Detector across pauses and flushes of a pull-in
   //
   // A tone of amplitude 3.5 with the detection threshold at its maximum keeps the cell in
-  // pull-in with a large weight. Each run stops the pull-in, and the run's first detector
-  // is normalized by the power the pause has cleared, which takes it past both bounds.
+  // pull-in with a large weight. Runs of 1 to 64 symbols and a few preset loads cut the
+  // pull-in, whose weight then grows again from zero through the floor of the normalization.
   task automatic test_detector_bound();
     start_test(3.5, 9.0 * BIN, 0.0, 0.02);
     cfg.rfi_det_thr = '1;
     cfg.rfi_pullin_timeout = '1;
     detector_checks = 0;
+    detector_dropped = 0;
     detector_mismatches = 0;
-    detector_at_top = 0;
-    detector_at_bottom = 0;
-    detector_unflagged = 0;
+    detector_floor = 0;
+    detector_largest = 0;
     check_detector = 1'b1;
     give_bin(9);
     for (int k = 0; k < 400; k++) begin
       run($urandom_range(350, 250));
+      if (k % 50 == 49) begin
+        preset_load = 1'b1;
+        model.preset_load();
+        step();
+        continue;
+      end
       run_active = 1'b1;
-      run(4);
+      run($urandom_range(64, 1));
       run_active = 1'b0;
+      if (k % 100 == 0)
+        $display("  pause %0d: %0d detectors checked, %0d dropped, %0d mismatches", k,
+                 detector_checks, detector_dropped, detector_mismatches);
     end
     check_detector = 1'b0;
-    $display("  %0d detectors checked, %0d at the upper bound, %0d at the lower, %0d mismatches",
-             detector_checks, detector_at_top, detector_at_bottom, detector_mismatches);
+    $display("  %0d detectors checked, %0d at the floor of |w|^2, %0d dropped, largest %0.2f, %0d mismatches",
+             detector_checks, detector_floor, detector_dropped,
+             real'(detector_largest) / 2.0 ** DETECTOR_FRAC, detector_mismatches);
     expect_true(busy && !track, "cell stays in pull-in");
-    expect_true(detector_at_top > 0 && detector_at_bottom > 0, "detector driven past both bounds");
-    expect_true(detector_mismatches == 0, "detector saturates at its bounds");
-    expect_true(detector_unflagged == 0, "every saturated detector raises clip");
+    expect_true(detector_floor > 0, "detector formed at the floor of the normalization");
+    expect_true(detector_dropped >= 400, "detectors across pauses and flushes dropped");
+    expect_true(detector_mismatches == 0, "every detector normalized by |w|^2 of its own weight");
+    expect_true(clip_count == 0, "no saturation");
   endtask
 
   task automatic report(string name);
