@@ -152,6 +152,8 @@ module amq_rfi_cell
   logic signed [           RAW_W-1:0] detector_raw;
   logic                               detector_raw_valid;
   logic                               detector_raw_track;
+  logic        [   POWER_INDEX_W-1:0] weight_exponent;
+  logic        [   POWER_INDEX_W-1:0] detector_exponent;
   logic        [   POWER_INDEX_W-1:0] norm_exponent;
   logic signed [          NORM_W-1:0] detector_norm;
   logic                               detector_norm_high;
@@ -460,35 +462,40 @@ module amq_rfi_cell
   assign raw_re_term = weight_re * gradient_im;
   assign raw_im_term = weight_im * gradient_re;
 
+  // Take the leading power of two of |w|^2 from the weight in the product
+  always_comb begin
+    weight_exponent = POWER_INDEX_W'(NORM_FLOOR);
+    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
+      if (power_value[k]) weight_exponent = POWER_INDEX_W'(k);
+    end
+  end
+
+  // A pause or flush clears the weight and the power, so a detector still in
+  // these two stages is dropped. It must not steer the PLL or enter the lock
+  // average.
   always_ff @(posedge clk) begin
     if (!rst_n) detector_raw_valid <= 1'b0;
-    else if (flush) detector_raw_valid <= 1'b0;
+    else if (flush || paused) detector_raw_valid <= 1'b0;
     else if (running || detector_raw_valid) detector_raw_valid <= gradient_valid && running;
   end
 
   always_ff @(posedge clk) begin
     if (gradient_valid && running) begin
       detector_raw <= RAW_W'(raw_re_term) - RAW_W'(raw_im_term);
+      detector_exponent <= weight_exponent;
       detector_raw_track <= gradient_track;
     end
   end
 
-  // Normalize by the leading power of two of |w|^2
-  always_comb begin
-    norm_exponent = POWER_INDEX_W'(NORM_FLOOR);
-    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
-      if (power[k]) norm_exponent = POWER_INDEX_W'(k);
-    end
-  end
-
+  // Normalize by the power of two taken with the product
   assign detector_norm = (NORM_W'(detector_raw) <<< NORM_LEFT) >>>
-      (norm_exponent - POWER_INDEX_W'(NORM_FLOOR));
+      (detector_exponent - POWER_INDEX_W'(NORM_FLOOR));
   assign detector_norm_high = detector_norm > NORM_W'(DETECTOR_MAX);
   assign detector_norm_low = detector_norm < NORM_W'(DETECTOR_MIN);
 
   always_ff @(posedge clk) begin
     if (!rst_n) detector_valid <= 1'b0;
-    else if (flush) detector_valid <= 1'b0;
+    else if (flush || paused) detector_valid <= 1'b0;
     else if (running || detector_valid) detector_valid <= detector_raw_valid && running;
   end
 
@@ -526,6 +533,14 @@ module amq_rfi_cell
   always_ff @(posedge clk) begin
     if (!rst_n) power <= '0;
     else if (flush || paused || power_enable) power <= power_next;
+  end
+
+  // Leading power of two of the held |w|^2, for the phase test of the lock
+  always_comb begin
+    norm_exponent = POWER_INDEX_W'(NORM_FLOOR);
+    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
+      if (power[k]) norm_exponent = POWER_INDEX_W'(k);
+    end
   end
 
   // A pull-in that strays a bin from the word it was handed follows noise,

@@ -132,8 +132,8 @@ module tb;
   // The power is the spec's |w|^2, rounded down to U4.12 and saturated, never
   // the design's own register.
   function automatic longint expected_detector(longint weight_re_code, longint weight_im_code,
-                                               longint gradient_re_code,
-                                               longint gradient_im_code, output bit at_floor);
+                                               longint gradient_re_code, longint gradient_im_code,
+                                               output bit at_floor);
     longint raw;
     longint power_code;
     longint value;
@@ -167,8 +167,12 @@ module tb;
         if (!dut.detector_valid || longint'(dut.detector) != held_value) begin
           detector_mismatches++;
           if (detector_mismatches <= 5)
-            $display("  detector %0d, valid %0b, where %0d is expected", longint'(dut.detector),
-                     dut.detector_valid, held_value);
+            $display(
+                "  detector %0d, valid %0b, where %0d is expected",
+                longint'(dut.detector),
+                dut.detector_valid,
+                held_value
+            );
         end
         if (held_value > detector_largest) detector_largest = held_value;
         if (-held_value > detector_largest) detector_largest = -held_value;
@@ -185,10 +189,14 @@ module tb;
       held_value = formed_value;
       formed_due = dut.gradient_valid && dut.running;
       if (formed_due) begin
-        formed_value = expected_detector(longint'(weight_re), longint'(weight_im),
-                                         longint'(dut.gradient_re), longint'(dut.gradient_im),
-                                         at_floor);
-        formed_keep  = !interrupted;
+        formed_value = expected_detector(
+          longint'(weight_re),
+          longint'(weight_im),
+          longint'(dut.gradient_re),
+          longint'(dut.gradient_im),
+          at_floor
+        );
+        formed_keep = !interrupted;
         if (at_floor && !interrupted) detector_floor++;
       end
     end else begin
@@ -748,13 +756,19 @@ module tb;
       run($urandom_range(64, 1));
       run_active = 1'b0;
       if (k % 100 == 0)
-        $display("  pause %0d: %0d detectors checked, %0d dropped, %0d mismatches", k,
-                 detector_checks, detector_dropped, detector_mismatches);
+        $display(
+            "  pause %0d: %0d detectors checked, %0d dropped, %0d mismatches",
+            k,
+            detector_checks,
+            detector_dropped,
+            detector_mismatches
+        );
     end
     check_detector = 1'b0;
-    $display("  %0d detectors checked, %0d at the floor of |w|^2, %0d dropped, largest %0.2f, %0d mismatches",
-             detector_checks, detector_floor, detector_dropped,
-             real'(detector_largest) / 2.0 ** DETECTOR_FRAC, detector_mismatches);
+    $display(
+        "  %0d detectors checked, %0d at the floor of |w|^2, %0d dropped, largest %0.2f, %0d mismatches",
+        detector_checks, detector_floor, detector_dropped,
+        real'(detector_largest) / 2.0 ** DETECTOR_FRAC, detector_mismatches);
     expect_true(busy && !track, "cell stays in pull-in");
     expect_true(detector_floor > 0, "detector formed at the floor of the normalization");
     expect_true(detector_dropped >= 400, "detectors across pauses and flushes dropped");
