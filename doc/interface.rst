@@ -784,10 +784,16 @@ tracking gear once its word has moved less than 2^11 LSB over a window of 512
 symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking it adapts from e(n)
 when \|e(n)\| < A/4, and from v(n) otherwise, because a large error is likely a
 wrong decision. The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
-g(n) = err(n) · exp(-jφ(n)). The PLL phase detector Im{g(n) · w*} is
-normalized by the power of two at or below max(\|w\|², 2^-8), and it steps the
-phase by D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol,
-with KP and KI from ``RFI_PLL`` for the gear.
+g(n) = err(n) · exp(-jφ(n)). The PLL phase detector D = Im{g(n) · w*} is
+formed with the weight w that g(n) updates, and it is normalized by the power
+of two at or below max(\|w\|², 2^-8) of that same weight, with \|w\|² rounded
+down to the tone power format. D has the format s8.20. Because \|g(n)\| is at
+most 8, \|D\| stays below 182 and never saturates. D steps the phase by
+D · 2^-KP cycles and the frequency by D · 2^-KI cycles per symbol, with KP and
+KI from ``RFI_PLL`` for the gear. A detector is discarded when a pause starts,
+or the weight is zeroed by a preset load, a park or a release, in the cycle of
+its weight update or in the cycle after it. Such a detector steers no PLL and
+does not enter the lock average.
 
 A cell in pull-in whose word moves more than one bin (2^17 LSB) away from the
 word it was handed is freed, because the scan hands over a word within half a
