@@ -152,7 +152,7 @@ module amq_rfi_cell
   logic signed [           RAW_W-1:0] detector_raw;
   logic                               detector_raw_valid;
   logic                               detector_raw_track;
-  logic        [   POWER_INDEX_W-1:0] weight_exponent;
+  logic        [         POWER_W-1:0] detector_power;
   logic        [   POWER_INDEX_W-1:0] detector_exponent;
   logic        [   POWER_INDEX_W-1:0] norm_exponent;
   logic signed [          NORM_W-1:0] detector_norm;
@@ -462,17 +462,8 @@ module amq_rfi_cell
   assign raw_re_term = weight_re * gradient_im;
   assign raw_im_term = weight_im * gradient_re;
 
-  // Take the leading power of two of |w|^2 from the weight in the product
-  always_comb begin
-    weight_exponent = POWER_INDEX_W'(NORM_FLOOR);
-    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
-      if (power_value[k]) weight_exponent = POWER_INDEX_W'(k);
-    end
-  end
-
-  // A pause or flush clears the weight and the power, so a detector still in
-  // these two stages is dropped. It must not steer the PLL or enter the lock
-  // average.
+  // Drop a detector still in these two stages when a pause or flush clears the
+  // weight, so that it neither steers the PLL nor enters the lock average
   always_ff @(posedge clk) begin
     if (!rst_n) detector_raw_valid <= 1'b0;
     else if (flush || paused) detector_raw_valid <= 1'b0;
@@ -482,12 +473,19 @@ module amq_rfi_cell
   always_ff @(posedge clk) begin
     if (gradient_valid && running) begin
       detector_raw <= RAW_W'(raw_re_term) - RAW_W'(raw_im_term);
-      detector_exponent <= weight_exponent;
+      detector_power <= power_value;
       detector_raw_track <= gradient_track;
     end
   end
 
-  // Normalize by the power of two taken with the product
+  // Normalize by the leading power of two of |w|^2 taken with the product
+  always_comb begin
+    detector_exponent = POWER_INDEX_W'(NORM_FLOOR);
+    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
+      if (detector_power[k]) detector_exponent = POWER_INDEX_W'(k);
+    end
+  end
+
   assign detector_norm = (NORM_W'(detector_raw) <<< NORM_LEFT) >>>
       (detector_exponent - POWER_INDEX_W'(NORM_FLOOR));
   assign detector_norm_high = detector_norm > NORM_W'(DETECTOR_MAX);
