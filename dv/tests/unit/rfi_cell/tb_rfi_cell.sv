@@ -115,6 +115,7 @@ module tb;
   localparam longint POWER_FLOOR = 2 ** (POWER_FRAC - 8);
   localparam longint DETECTOR_TOP = 2 ** 28 - 1;
   localparam longint DETECTOR_BOTTOM = -(2 ** 28);
+  localparam longint DETECTOR_LIMIT = 182 * 2 ** DETECTOR_FRAC;
   bit check_detector;
   bit formed_keep;
   bit formed_due;
@@ -129,8 +130,8 @@ module tb;
   longint detector_largest;
 
   // Form the expected detector from the weight in the product and the gradient.
-  // The power is the spec's |w|^2, rounded down to U4.12 and saturated, never
-  // the design's own register.
+  // The power is |w|^2 rounded down to U4.12 and saturated, computed here and
+  // never read from a power register of the design.
   function automatic longint expected_detector(longint weight_re_code, longint weight_im_code,
                                                longint gradient_re_code, longint gradient_im_code,
                                                output bit at_floor);
@@ -773,6 +774,7 @@ module tb;
     expect_true(detector_floor > 0, "detector formed at the floor of the normalization");
     expect_true(detector_dropped >= 400, "detectors across pauses and flushes dropped");
     expect_true(detector_mismatches == 0, "every detector normalized by |w|^2 of its own weight");
+    expect_true(detector_largest < DETECTOR_LIMIT, "every detector below 182 in magnitude");
     expect_true(clip_count == 0, "no saturation");
   endtask
 
