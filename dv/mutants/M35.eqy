@@ -10,13 +10,13 @@ prep -top amq_rfi_cell
 
 # Keep the detector pipeline and the weight power out of the matched points.
 # A matched register would be cut into a free input, and a free raw detector
-# paired with a free exponent reaches the bound that the real pipeline cannot.
+# paired with a free power reaches the bound that the real pipeline cannot.
 [match amq_rfi_cell]
 gold-nomatch raw_*_term
 gold-nomatch detector_raw
 gold-nomatch detector_raw_valid
+gold-nomatch detector_power
 gold-nomatch detector_exponent
-gold-nomatch weight_exponent
 gold-nomatch detector_norm*
 gold-nomatch square_*
 gold-nomatch power_sum
@@ -29,7 +29,7 @@ depth 2
 timeout 10
 
 # Induction of length 3 is a full proof, because a raw detector is valid only
-# in the cycle after it and its exponent are loaded from matched inputs
+# in the cycle after it and its power are loaded from matched inputs
 [strategy induction]
 use sby
 depth 3
