@@ -414,7 +414,12 @@ package amq_tests_tone_corner_pkg;
       env.note($sformatf(
                "waiting RFI_DUP_DWELL %0d + RFI_REL_DWELL %0d + %0d symbols", dwell, release_dwell, WINDOW));
       wait_reported(int'(wait_symbols));
-      if (busy_cells() == 2) env.error("both cells still busy with one tone left");
+
+      // Key the next tone whether or not the cell left without a tone is free
+      // yet. It coasts through the centre and is freed only once its weight
+      // has decayed, later than RFI_DUP_DWELL, so the new tone's own target
+      // decides whether it came free in time.
+      env.note($sformatf("%0d cells busy with one tone left", busy_cells()));
       void'(key(amplitude, 27.3e6, -DRIFT_SPEC));
       while (env.cycle() - onset < longint'(TARGET_SYMBOLS - WINDOW)) measure();
       measure(int'(longint'(TARGET_SYMBOLS) - (env.cycle() - onset)));

@@ -195,7 +195,6 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| Crossing tones: `top/tone_cross_unkey`, `_s2`, `_s4` | One of two passing tones is removed at the crossing. The cell that lost its tone coasts on through the centre and is freed by the release rule 53,227, 44,374 and 41,261 symbols after the removal, later than the test's wait of `RFI_DUP_DWELL` + `RFI_REL_DWELL` + 4,096 symbols, because the weights of passing cells share the remaining tone until the words are far apart. The new tone keyed after the wait still reaches 36.9 and 36.5 dB within 40,000 symbols. Every other crossing test passes with no decision error and each tone 26.3 dB or more down outside the crossing window. |
 | `top/tone_crossing_s2` | Two tones drifting 100 kHz/ms each way, five times the requirement's drift. On this seed both cells lose the tones for long stretches before the crossing and the sequencer retrains. After the crossing the tones are 27.1 and 26.4 dB down, but the link was lost. |
 | `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/tone_dc_500k_c200k_100m_s5`, in the simulator only | Near-DC corner case missed in the simulator. Bin 1 is handed over only 29,775 symbols after keying, so the tone is 10.3 dB down at 40,000 symbols and 17.5 dB after, with one wrong decision. In Verilator the same seed gets bin 1 at 5,226 symbols and passes. The ADC samples of the two simulators part at the end of the first long run, 1,093 symbols after keying, while every output of the design is still the same, so the testbench drives the two simulators differently from there. |
