@@ -757,7 +757,9 @@ round(z · 2^(3 - KI)) codes per symbol and the phase register gains
 round(z · 2^(6 - KP)) codes plus the frequency, where KP and KI are the fields
 of ``TR_GAIN`` for the current gear. In every other cycle in which the loop
 runs, the frequency alone turns the phase. A positive z therefore delays the
-sampling edge. Each step is taken at full width and the sum of the register
+sampling edge. The frequency register counts in units of 2^-32 code per
+symbol, so the integral step is exact for KI up to 24, and above that it is
+rounded half up. Each step is taken at full width and the sum of the register
 and its step saturates, so a step from one bound toward the other that is
 larger than the range ends exactly at the other bound. The frequency register
 saturates at ±1/16 code per symbol (about ±488 ppm). ``SAT_FLAGS`` bit 6 is set

@@ -51,8 +51,8 @@ package amq_pkg;
   // Timing recovery
   localparam int PI_W = 7;
   localparam int PI_FRAC = 16;  // phase register fraction below one code
-  localparam int TR_FREQ_W = 24;  // codes per symbol, LSB 2^-24 code
-  localparam int TR_FREQ_FRAC = 24;
+  localparam int TR_FREQ_W = 32;  // codes per symbol, LSB 2^-32 code
+  localparam int TR_FREQ_FRAC = 32;
   localparam int BETA_W = 10;  // U1.9
   localparam int BETA_FRAC = 9;
   localparam int PI_RESET_CYCLES = 64;
