@@ -56,6 +56,27 @@ module tb_top;
     dut_if.adc_data <= ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
   end
 
+  // Port trace, off unless +ADC_TRACE=<file> is given
+  //
+  // Each line holds the cycle and the adc_data, pga_gain and pi_code of that cycle, read at
+  // the falling edge, so that traces of two simulators can be compared line by line.
+  int trace_file = 0;
+
+  initial begin
+    string trace_path;
+    if ($value$plusargs("ADC_TRACE=%s", trace_path)) begin
+      trace_file = $fopen(trace_path, "w");
+      if (trace_file == 0) report_error($sformatf("cannot open trace file %s", trace_path));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (trace_file != 0) begin
+      $fdisplay(trace_file, "%0d %0d %0d %0d", dut_if.cycle, dut_if.adc_data, dut_if.pga_gain,
+                dut_if.pi_code);
+    end
+  end
+
   // Watchdog
   always @(posedge clk) begin
     if (dut_if.cycle >= cycle_limit) begin
@@ -84,6 +105,7 @@ module tb_top;
   // Print the result line and end
   function automatic void conclude();
     tone_locks.summary();
+    if (trace_file != 0) $fclose(trace_file);
     if (error_count == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
