@@ -26,11 +26,20 @@ module tb_top;
       .apb_if(apb_if)
   );
 
-  // Clock, 8 ns
+  // Clock and plant, 8 ns
   //
   // The cycle counters move before the edge, so every process woken by the edge reads the
-  // new cycle number.
+  // new cycle number. The plant steps 1 ns after the edge, once every process woken by the
+  // edge has run, so that a test that changes the line at an edge changes the sample of that
+  // edge in every simulator. The simulators order a plant stepped at the edge itself
+  // differently against a test process forked at that edge.
+  //
+  // The ports are read before the edge and are taken as unknown at the first edge, because
+  // until then they hold power-up values, which are X in one simulator and random in the
+  // other.
   initial begin
+    int pga_code;
+    int pi_code;
     clk = 1'b0;
     dut_if.cycle = -1;
     apb_if.cycle = -1;
@@ -38,22 +47,22 @@ module tb_top;
       #4ns;
       dut_if.cycle = dut_if.cycle + 1;
       apb_if.cycle = dut_if.cycle;
+
+      // Take the ports of the cycle that ends here
+      pga_code = -1;
+      pi_code  = -1;
+      if (dut_if.cycle > 0) begin
+        if (!$isunknown(dut_if.pga_gain)) pga_code = int'(dut_if.pga_gain);
+        if (!$isunknown(dut_if.pi_code)) pi_code = int'(dut_if.pi_code);
+      end
       clk = 1'b1;
-      #4ns;
+
+      // Show the new sample on adc_data
+      #1ns;
+      dut_if.adc_data = ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
+      #3ns;
       clk = 1'b0;
     end
-  end
-
-  // Plant, one sample per cycle
-  //
-  // The ports read here are the values of the cycle that just ended, and the new sample
-  // shows on adc_data in the cycle that this edge starts.
-  always @(posedge clk) begin
-    int pga_code;
-    int pi_code;
-    pga_code = $isunknown(dut_if.pga_gain) ? -1 : int'(dut_if.pga_gain);
-    pi_code  = $isunknown(dut_if.pi_code) ? -1 : int'(dut_if.pi_code);
-    dut_if.adc_data <= ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
   end
 
   // Port trace, off unless +ADC_TRACE=<file> is given
