@@ -1451,10 +1451,10 @@ package amq_tests_loops_pkg;
 
   endclass
 
-  // Test names and their runs
+  // Test names and their runs, a name ending in _s<N> being the same test on another seed
   task automatic run(string name, amq_env env, output bit found);
     found = 1'b1;
-    case (name)
+    case (seedless(name))
       "loops_long_run_100m": amq_loops_tests::long_run(env, "100m");
       "loops_long_run_10m": amq_loops_tests::long_run(env, "10m");
       "loops_bursts": amq_loops_tests::bursts(env);
