@@ -174,10 +174,10 @@ and `build/pnr/summary.txt` gives the time of every step.
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but the corner cases of crossing tones, of a near-DC
-tone and of a tone halfway between bins at +200 ppm (one seed each), and a
-3 dB far-end amplitude step on 100 m still cost suppression, handovers or
-decisions, as the list below says.
+seed of their tests, but the corner cases of crossing tones and of a tone
+halfway between bins at +200 ppm (one seed), and a 3 dB far-end amplitude
+step on 100 m still cost suppression, handovers or decisions, as the list
+below says.
 
 ## Known issues
 
@@ -191,7 +191,6 @@ test misses is named in its row.
 | Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (six seeds), `top/tone_cross_still_up_s2` to `_s7`, `top/tone_cross_still_down` (six seeds), `top/tone_cross_wide`, `_s4`, `_s5` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. Four more seeds of each crossing test failed in 14 of 16 slow, still and wide runs in the same way, with 10 to 2,190 wrong decisions and 27.5 dB or more outside the window. In `top/tone_cross_still_down_s5` both cells stay, but the suppression falls to 5.8 dB inside the window and 42 decisions are wrong. |
 | `top/tone_cross_unkey_s4` | Interference corner case missed. After one tone is unkeyed at the crossing, both cells stay on the remaining tone near 15.00 MHz past the duplicate and release dwells and cancel it by only -1.5 to 6.1 dB, and the tone keyed next at 27.3 MHz gets no cell within 40,000 symbols. The committed seeds and three other new seeds pass. |
 | `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
-| `top/tone_dc_500k_c200k_100m_s5`, in the simulator only | Near-DC corner case missed in the simulator. Bin 1 is handed over only 29,775 symbols after keying, so the tone is 10.3 dB down at 40,000 symbols and 17.5 dB after, with one wrong decision. In Verilator the same seed gets bin 1 at 5,226 symbols and passes. The ADC samples of the two simulators part at the end of the first long run, 1,093 symbols after keying, while every output of the design is still the same, so the testbench drives the two simulators differently from there. |
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
 | `top/tone_cable_swap` | On its committed seed the swap from 100 m to 10 m brings no retrain within 100,000 symbols. The scan agrees with the scan model on all 38 scans, and the 13 spurious bins that it hands to the free cell after the swap are each freed again. Six of eight other seeds pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
