@@ -29,14 +29,13 @@ module tb_top;
   // Clock and plant, 8 ns
   //
   // The cycle counters move before the edge, so every process woken by the edge reads the
-  // new cycle number. The plant steps 1 ns after the edge, once every process woken by the
-  // edge has run, so that a test that changes the line at an edge changes the sample of that
-  // edge in every simulator. The simulators order a plant stepped at the edge itself
-  // differently against a test process forked at that edge.
+  // new cycle number. The plant steps 1 ns after the edge, when every process woken by the
+  // edge has run, because the two simulators ordered a plant stepped at the edge differently
+  // against a test process forked there. A change that a test makes to the line at an edge
+  // therefore reaches the sample of that edge.
   //
-  // The ports are read before the edge and are taken as unknown at the first edge, because
-  // until then they hold power-up values, which are X in one simulator and random in the
-  // other.
+  // The ports are read just before the edge. At the first edge they still hold power-up
+  // values (X in one simulator, random in the other), so they are taken as unknown.
   initial begin
     int pga_code;
     int pi_code;
@@ -80,7 +79,7 @@ module tb_top;
   end
 
   always @(negedge clk) begin
-    if (trace_file != 0) begin
+    if (trace_file != 0 && dut_if.cycle >= 0) begin
       $fdisplay(trace_file, "%0d %0d %0d %0d", dut_if.cycle, dut_if.adc_data, dut_if.pga_gain,
                 dut_if.pi_code);
     end
