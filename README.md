@@ -188,7 +188,7 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| Crossing tones: `top/tone_cross_fast_s3`, `_s5`, `top/tone_cross_slow` (six seeds), `top/tone_cross_still_up_s2` to `_s7`, `top/tone_cross_still_down` (six seeds), `top/tone_cross_wide`, `_s4`, `_s5` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s4`, `top/tone_cross_still_up` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. Four more seeds of each crossing test failed in 14 of 16 slow, still and wide runs in the same way, with 10 to 2,190 wrong decisions and 27.5 dB or more outside the window. In `top/tone_cross_still_down_s5` both cells stay, but the suppression falls to 5.8 dB inside the window and 42 decisions are wrong. |
+| Crossing tones: `top/tone_cross_fast_s5`, `top/tone_cross_slow` (six seeds), `top/tone_cross_still_up_s2` to `_s7`, `top/tone_cross_still_down` (six seeds), `top/tone_cross_wide`, `_s4`, `_s5` | Interference corner case missed inside the crossing window. Outside the window every crossing test now keeps each tone 26.6 dB or more down, and `top/tone_cross_fast`, `_s2`, `_s3`, `_s4` and `top/tone_cross_wide_s2` pass. In the runs listed, the two cells stay within `RFI_DUP_DIST` at the centre for longer than `RFI_DUP_DWELL`, either because the crossing is slow (5 and 20 kHz/ms between the tones, as specified) or because the two tracking PLLs merge there. The duplicate rule then frees a cell and 7 to 9,695 decisions in the window are wrong while the scan hands the second tone over again. Four more seeds of each crossing test failed in 14 of 16 slow, still and wide runs in the same way, with 10 to 2,190 wrong decisions and 27.5 dB or more outside the window. In `top/tone_cross_still_down_s5` both cells stay, but the suppression falls to 5.8 dB inside the window and 42 decisions are wrong. |
 | `top/tone_cross_unkey_s4` | Interference corner case missed. After one tone is unkeyed at the crossing, both cells stay on the remaining tone near 15.00 MHz past the duplicate and release dwells and cancel it by only -1.5 to 6.1 dB, and the tone keyed next at 27.3 MHz gets no cell within 40,000 symbols. The committed seeds and three other new seeds pass. |
 | `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
