@@ -26,11 +26,19 @@ module tb_top;
       .apb_if(apb_if)
   );
 
-  // Clock, 8 ns
+  // Clock and plant, 8 ns
   //
   // The cycle counters move before the edge, so every process woken by the edge reads the
-  // new cycle number.
+  // new cycle number. The plant steps 1 ns after the edge, when every process woken by the
+  // edge has run, because the two simulators ordered a plant stepped at the edge differently
+  // against a test process forked there. A change that a test makes to the line at an edge
+  // therefore reaches the sample of that edge.
+  //
+  // The ports are read just before the edge. At the first edge they still hold power-up
+  // values (X in one simulator, random in the other), so they are taken as unknown.
   initial begin
+    int pga_code;
+    int pi_code;
     clk = 1'b0;
     dut_if.cycle = -1;
     apb_if.cycle = -1;
@@ -38,22 +46,43 @@ module tb_top;
       #4ns;
       dut_if.cycle = dut_if.cycle + 1;
       apb_if.cycle = dut_if.cycle;
+
+      // Take the ports of the cycle that ends here
+      pga_code = -1;
+      pi_code  = -1;
+      if (dut_if.cycle > 0) begin
+        if (!$isunknown(dut_if.pga_gain)) pga_code = int'(dut_if.pga_gain);
+        if (!$isunknown(dut_if.pi_code)) pi_code = int'(dut_if.pi_code);
+      end
       clk = 1'b1;
-      #4ns;
+
+      // Show the new sample on adc_data
+      #1ns;
+      dut_if.adc_data = ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
+      #3ns;
       clk = 1'b0;
     end
   end
 
-  // Plant, one sample per cycle
+  // Port trace, off unless +ADC_TRACE=<file> is given
   //
-  // The ports read here are the values of the cycle that just ended, and the new sample
-  // shows on adc_data in the cycle that this edge starts.
-  always @(posedge clk) begin
-    int pga_code;
-    int pi_code;
-    pga_code = $isunknown(dut_if.pga_gain) ? -1 : int'(dut_if.pga_gain);
-    pi_code  = $isunknown(dut_if.pi_code) ? -1 : int'(dut_if.pi_code);
-    dut_if.adc_data <= ADC_W'(unsigned'(plant.step(pga_code, pi_code)));
+  // Each line holds the cycle and the adc_data, pga_gain and pi_code of that cycle, read at
+  // the falling edge, so that traces of two simulators can be compared line by line.
+  int trace_file = 0;
+
+  initial begin
+    string trace_path;
+    if ($value$plusargs("ADC_TRACE=%s", trace_path)) begin
+      trace_file = $fopen(trace_path, "w");
+      if (trace_file == 0) report_error($sformatf("cannot open trace file %s", trace_path));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (trace_file != 0 && dut_if.cycle >= 0) begin
+      $fdisplay(trace_file, "%0d %0d %0d %0d", dut_if.cycle, dut_if.adc_data, dut_if.pga_gain,
+                dut_if.pi_code);
+    end
   end
 
   // Watchdog
@@ -84,6 +113,7 @@ module tb_top;
   // Print the result line and end
   function automatic void conclude();
     tone_locks.summary();
+    if (trace_file != 0) $fclose(trace_file);
     if (error_count == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;
