@@ -187,8 +187,13 @@ Tone cancellation
     sits 12 dB over the tracking weight's noise floor. Two cells are
     duplicates only while their frequencies are closer than the beat that one
     weight follows to 25 dB, so the cell freed by that rule leaves nothing
-    uncancelled. Two tracking cells closer than twice the weight's bandwidth
-    share both tones, and each weight follows the other tone's beat. Their
+    uncancelled. Two tones in one bin can make the scan hand over the
+    neighbouring bin, beyond the second tone, and the pull-in then runs on
+    onto the tone that the other cell tracks. A pull-in that stays within the
+    crossing distance of a tracking cell for 2,048 symbols is therefore freed
+    before its large step splits that tone between the two weights. Two
+    tracking cells closer than twice the weight's bandwidth share both tones,
+    and each weight follows the other tone's beat. Their
     PLLs then narrow to a quarter of their tracking bandwidth and turn the
     frequency by the drift each learned in tracking, so that neither reads
     the other tone's beat as its own phase error. Closer than about 19 kHz

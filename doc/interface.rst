@@ -823,6 +823,17 @@ A cell in pull-in whose word moves more than one bin (2^17 LSB) away from the
 word it was handed is freed, because the scan hands over a word within half a
 bin of a real tone, and a word that strays farther follows noise.
 
+A cell in pull-in whose word stays closer than ``RFI_CROSS.DISTANCE`` to the
+word of the other cell, while that cell is in its tracking gear, for 2,048
+consecutive symbols is freed. The distance is taken as for the crossing gear
+(see Crossing gear). Two tones in one bin interfere within a dwell, so the
+scan can hand over the neighbouring bin, more than half a bin from the second
+tone. The pull-in can then run past that tone onto the one that the other
+cell holds. Its large step would split that tone between the two weights and
+leave the second tone uncancelled. A pull-in that starts near the tracking
+cell and heads for a tone of its own leaves that distance within a few
+hundred symbols, and the freed cell is available to the next scan.
+
 A running cell whose word falls below a quarter bin (2^15 LSB, 244 kHz) is
 freed in either gear. That band belongs to offset removal and the BLW loop,
 and their residual wander would otherwise hold a cell there.

@@ -25,22 +25,27 @@ module amq_rfi_pair
   localparam int TRAVEL_W = 36;
   localparam int TRAVEL_SHIFT = 18;
   localparam int HOLD_W = DWELL_W + 4;
+  localparam int INTRUDE_DWELL = 2048;
+  localparam int INTRUDE_W = $clog2(INTRUDE_DWELL) + 1;
 
-  freq_t                      distance;
-  logic                       near;
-  logic                       merged;
-  logic                       coast_zone;
-  logic                       shared_zone;
-  logic                       close;
-  logic        [ DWELL_W-1:0] count;
-  logic        [   DWELL_W:0] count_next;
-  logic                       fire;
-  logic signed [   SLOPE_W:0] slope_difference;
-  logic        [   SLOPE_W:0] rate;
-  logic        [TRAVEL_W-1:0] travel;
-  logic        [  TRAVEL_W:0] travel_next;
-  logic        [TRAVEL_W-1:0] travel_limit;
-  logic                       passing;
+  freq_t                       distance;
+  logic                        near;
+  logic                        merged;
+  logic                        coast_zone;
+  logic                        shared_zone;
+  logic                        close;
+  logic        [  DWELL_W-1:0] count;
+  logic        [    DWELL_W:0] count_next;
+  logic                        fire;
+  logic signed [    SLOPE_W:0] slope_difference;
+  logic        [    SLOPE_W:0] rate;
+  logic        [ TRAVEL_W-1:0] travel;
+  logic        [   TRAVEL_W:0] travel_next;
+  logic        [ TRAVEL_W-1:0] travel_limit;
+  logic                        passing;
+  logic        [    CELLS-1:0] intruding;
+  logic        [INTRUDE_W-1:0] intrude_count;
+  logic                        intruded;
 
   // Register the verdicts on the words, so that they leave flops and do not
   // stack a comparison of both words on the oscillator's adders
@@ -111,8 +116,21 @@ module amq_rfi_pair
     else if (!(&count)) count <= count_next[DWELL_W-1:0];
   end
 
-  // Free the weaker cell, cell 1 on a tie
-  assign duplicate[0] = fire && (power[0] < power[1]);
-  assign duplicate[1] = fire && (power[1] <= power[0]);
+  // Count symbols that a pull-in spends near a tracking cell
+  assign intruding[0] = running[0] && !track[0] && track[1] && near;
+  assign intruding[1] = running[1] && !track[1] && track[0] && near;
+  assign intruded = (|intruding) && (intrude_count == INTRUDE_W'(INTRUDE_DWELL - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) intrude_count <= '0;
+    else if (!(|intruding) || intruded) intrude_count <= '0;
+    else intrude_count <= intrude_count + 1'b1;
+  end
+
+  // Free the weaker cell, cell 1 on a tie. A pull-in that stays near a
+  // tracking cell has run onto the tone that the other cell holds, and it is
+  // freed before its large step splits that tone between the two weights.
+  assign duplicate[0] = (fire && (power[0] < power[1])) || (intruded && intruding[0]);
+  assign duplicate[1] = (fire && (power[1] <= power[0])) || (intruded && intruding[1]);
 
 endmodule
