@@ -1114,6 +1114,14 @@ the same to e(n) · a(n - 1), while a tone splits the signs. At most one
 handover happens per scan, and only a cell that is free at the start of the
 cycle can take it.
 
+A scan that is running when a tone is keyed sees the tone in its later dwells
+only. Its peak can then lie in a bin far from the tone, which holds a product
+of the error that the tone's wrong decisions fold, and that bin is handed over
+when it passes the tests above. The cell finds no tone there and is freed by
+the stray rule or the pull-in timeout (see Tone cells), and a later scan hands
+over the tone itself. One tone can therefore take more than one handover, but
+only one of them is within two bins of the tone.
+
 The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
 when either begins, so the DC of a long run is never taken for a tone in bin 1.

@@ -575,6 +575,7 @@ package amq_tests_tone_pkg;
     bit last_port_lock[CELLS];
     bit last_probe_lock[CELLS];
     int handover_word[CELLS];
+    int handover_bins[$];
     int log_word[CELLS];
 
     // Receiver lock falls, and the first cycle after one with a zero weight in each cell
@@ -779,6 +780,7 @@ package amq_tests_tone_pkg;
         lock_history[c][ring(cycle)] = port_lock[c];
         if (log_word[c] > 0 && --log_word[c] == 0) begin
           handover_word[c] = probe_freq[slot];
+          handover_bins.push_back(probe_freq[slot] >> ACQ_FREQ_SHIFT);
           env.note($sformatf(
                    "handover to cell %0d: word 0x%06h (%.4f MHz, bin %.2f)",
                    c,
@@ -1359,17 +1361,31 @@ package amq_tests_tone_pkg;
       expect_clean_after();
     endtask
 
-    // One tone halfway between bins 20 and 21 of the far-end clock, which must take one handover
+    // One tone halfway between bins 20 and 21 of the far-end clock, which must be handed over once
+    //
+    // A scan that was running when the tone was keyed may also hand over a bin far from the tone.
+    // The scan model checks every handover, so only bins 19 to 22 are counted here.
     task half_bin(real offset_ppm);
       bit ready;
       int count;
+      int tone_count = 0;
+      int first;
       start("10m", offset_ppm, ready);
       if (!ready) return;
+      first = meter.handover_bins.size();
       void'(key(amplitude, 20.5 * BIN_HZ * (1.0 + offset_ppm * 1.0e-6), 0.0));
       measure_deadline();
       count = meter.handovers[0] + meter.handovers[1];
-      env.note($sformatf("%0d handovers in %0d symbols", count, env.cycle() - onset));
-      if (count != 1) env.error($sformatf("%0d handovers for one tone, 1 expected", count));
+      for (int i = first; i < meter.handover_bins.size(); i++)
+        if (meter.handover_bins[i] inside {[19 : 22]}) tone_count++;
+      env.note($sformatf(
+               "%0d handovers in %0d symbols, %0d of them to bins 19 to 22",
+               count,
+               env.cycle() - onset,
+               tone_count
+               ));
+      if (tone_count != 1)
+        env.error($sformatf("%0d handovers of bins 19 to 22 for one tone, 1 expected", tone_count));
       expect_link_held();
     endtask
 
