@@ -181,10 +181,9 @@ and `build/pnr/summary.txt` gives the time of every step.
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but a tone removed where two tones cross, tones that
-drift five times faster than required, and a 3 dB far-end amplitude step on
-100 m still cost a cell's release time, the link or decisions, as the list
-below says.
+seed of their tests, but a tone removed where two tones cross and a 3 dB
+far-end amplitude step on 100 m still cost a cell's release time or
+decisions, as the list below says.
 
 ## Known issues
 
@@ -195,8 +194,6 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/tone_crossing_s2` | Two tones drifting 100 kHz/ms each way, five times the requirement's drift. On this seed both cells lose the tones for long stretches before the crossing and the sequencer retrains. After the crossing the tones are 27.1 and 26.4 dB down, but the link was lost. |
-| `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/tone_dc_500k_c200k_100m_s5`, in the simulator only | Near-DC corner case missed in the simulator. Bin 1 is handed over only 29,775 symbols after keying, so the tone is 10.3 dB down at 40,000 symbols and 17.5 dB after, with one wrong decision. In Verilator the same seed gets bin 1 at 5,226 symbols and passes. The ADC samples of the two simulators part at the end of the first long run, 1,093 symbols after keying, while every output of the design is still the same, so the testbench drives the two simulators differently from there. |
 | `top/startup_1m_p200_amp105_s2` | The link locks in 17,428 symbols with no decision error, so the startup target holds, but the settled sampling phase is 4.4 codes from the detector zero, where the startup tests allow 4. Three other seeds of this corner settle 1.4 to 3.8 codes from the zero. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
