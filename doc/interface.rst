@@ -825,6 +825,17 @@ A cell in pull-in whose word moves more than one bin (2^17 LSB) away from the
 word it was handed is freed, because the scan hands over a word within half a
 bin of a real tone, and a word that strays farther follows noise.
 
+A cell in pull-in whose word stays closer than ``RFI_CROSS.DISTANCE`` to the
+word of the other cell, while that cell is in its tracking gear, for 2,048
+consecutive symbols is freed. The distance is taken as for the crossing gear
+(see Crossing gear). Two tones in one bin interfere within a dwell, so the
+scan can hand over the neighbouring bin, more than half a bin from the second
+tone. The pull-in can then run past that tone onto the one that the other
+cell holds. Its large step would split that tone between the two weights and
+leave the second tone uncancelled. A pull-in that starts near the tracking
+cell and heads for a tone of its own leaves that distance within a few
+hundred symbols, and the freed cell is available to the next scan.
+
 A running cell whose word falls below a quarter bin (2^15 LSB, 244 kHz) is
 freed in either gear. That band belongs to offset removal and the BLW loop,
 and their residual wander would otherwise hold a cell there.
@@ -1104,6 +1115,14 @@ sign on nearly every such symbol, and DFE taps fitted to the old amplitude do
 the same to e(n) · a(n - 1), while a tone splits the signs. At most one
 handover happens per scan, and only a cell that is free at the start of the
 cycle can take it.
+
+A scan that is running when a tone is keyed sees the tone in its later dwells
+only. Its peak can then lie in a bin far from the tone, which holds a product
+of the error that the tone's wrong decisions fold, and that bin is handed over
+when it passes the tests above. The cell finds no tone there and is freed by
+the stray rule or the pull-in timeout (see Tone cells), and a later scan hands
+over the tone itself. One tone can therefore take more than one handover, but
+only one of them is within two bins of the tone.
 
 The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped

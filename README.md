@@ -181,10 +181,9 @@ and `build/pnr/summary.txt` gives the time of every step.
 
 This version is not release 1.0. Every feature of the requirements is built,
 and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but a tone removed where two tones cross, tones that
-drift five times faster than required, and a 3 dB far-end amplitude step on
-100 m still cost a cell's release time, the link or decisions, as the list
-below says.
+seed of their tests, but a tone removed where two tones cross and a 3 dB
+far-end amplitude step on 100 m still cost a cell's release time or
+decisions, as the list below says.
 
 ## Known issues
 
@@ -195,8 +194,6 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/tone_crossing_s2` | Two tones drifting 100 kHz/ms each way, five times the requirement's drift. On this seed both cells lose the tones for long stretches before the crossing and the sequencer retrains. After the crossing the tones are 27.1 and 26.4 dB down, but the link was lost. |
-| `top/tone_half_bin_p200_s5` | Acquisition at maximum frequency offset. The tone is 39.7 dB down at 40,000 symbols, but the scan first hands bin 59, where no tone is, to a cell 761 symbols after keying, as the scan model also decides, and the test allows one handover only. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | `top/blw_registers`, `_s2` | A software restart while `CTRL.BLW_EN` is 0 leaves the BLW gain g where it was (`BLW_GAIN` 0x0c32 and 0x0c42 instead of 0x1000), while the trim returns to 0. The specification re-initializes g to 0.5 on every restart, and the same restart with `BLW_EN` set does so. |
