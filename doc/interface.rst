@@ -1195,12 +1195,18 @@ A software restart (``CTRL.RESTART``) returns the sequencer to IDLE and
 re-initializes the adaptive state (level, MSE, BLW filter state, gain and
 trim, offset estimate, tone cells, counters). It keeps every register of the APB map, the coefficients
 until the next preset load, the PI phase and the timing frequency.
+The sequencer is in IDLE from the cycle after the access phase of the
+restart write, and the adaptive state is re-initialized at the end of that
+cycle. A read whose setup phase falls in that cycle therefore returns the
+value from before the restart, and reads from the next transfer on return the
+re-initialized values.
 
 APB port
 --------
 
 The APB4 slave has zero wait states: ``pready`` is high whenever ``rst_n`` is
-high. Read data and the error response are valid in the access phase.
+high. Read data and the error response are valid in the access phase, and
+the read data are the values held in the setup phase.
 A write takes effect at the end of its access phase. The byte strobes select
 the bytes of a write, a W1C register clears only in strobed bytes, and an
 action bit takes effect only if its byte is strobed. A write with all strobes
