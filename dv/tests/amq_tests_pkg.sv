@@ -530,8 +530,10 @@ package amq_tests_pkg;
     if (gain !== held_gain || trim !== held_trim)
       env.error("BLW gain or trim moved with BLW_EN cleared");
 
-    // Restart: g and t return to 0.5 and 0
+    // Restart: g and t return to 0.5 and 0. A read set up in the cycle after
+    // the restart write still returns the old values, so wait one cycle.
     write_ok(env, REG_CTRL, (CTRL_RESET_VALUE & ~CTRL_BLW_EN) | CTRL_RESTART);
+    env.wait_cycles(1);
     read_ok(env, REG_BLW_GAIN, gain);
     read_ok(env, REG_BLW_TRIM, trim);
     read_ok(env, REG_STATUS, status);

@@ -180,10 +180,10 @@ and `build/pnr/summary.txt` gives the time of every step.
 ## Release
 
 This version is not release 1.0. Every feature of the requirements is built,
-and the accuracy, SER, startup, interference and power targets hold on every
-seed of their tests, but a tone removed where two tones cross and a 3 dB
-far-end amplitude step on 100 m still cost a cell's release time or
-decisions, as the list below says.
+and the accuracy, SER, startup, interference and power targets and the corner
+cases of the requirements hold on every seed of their tests, but a far-end
+amplitude step of 1.5 dB or more in TRACK on 100 m still costs decisions, as
+the list below says.
 
 ## Known issues
 
@@ -194,7 +194,6 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/loops_amplitude_step_100m_p3`, `_100m_m3` | A ±3 dB far-end amplitude step in TRACK on 100 m: the DFE taps, fitted to the old amplitude, leave about 0.3 of their sum as postcursor error, and 7,742 and 6,637 decisions are wrong. Zero errors here would need DFE feedback that scales with the level. |
+| `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m. The DFE taps there add up to about 1.7 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error while the level and the taps follow with a time constant of about 16,000 symbols. 6,888 decisions are wrong after +3 dB, 9,787 after -3 dB and 6 after -1.5 dB. The -1.5 dB step passed until the first reset of the testbench grew to the 128 cycles that the specification asks after power-up, which moved the step against the data. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
-| `top/blw_registers`, `_s2` | A software restart while `CTRL.BLW_EN` is 0 leaves the BLW gain g where it was (`BLW_GAIN` 0x0c32 and 0x0c42 instead of 0x1000), while the trim returns to 0. The specification re-initializes g to 0.5 on every restart, and the same restart with `BLW_EN` set does so. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
