@@ -1134,6 +1134,12 @@ Tone cells). In BLIND it counts for as long as it pulls in, because its
 estimate is kept out of v(n) until it tracks, and a scan would meanwhile find
 the same tone and hand it to the other cell.
 
+A pause stops the scan at the end of its first cycle, and a pause or an idle
+period restarts the rest, so the next scan starts after ``ACQ_REST``
+consecutive cycles without a pause. ``TONE_STATUS.ACQ_BUSY`` reads 1 while a
+scan collects its dwells or decides, and 0 while the scan rests, pauses or
+idles.
+
 The reset values follow from these statistics. Before cancellation, the
 symbols that enter as y(n) add the data to the scan, whose whitened spectrum is
 flat. A -6 dB tone near bin 16 then stands only about 3 times above the floor
