@@ -56,7 +56,7 @@ The specification of the ports, registers, formats and latency is
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `make ci` took 55 minutes with `JOBS=4` on 8 cores that other runs kept at a load average of about 30, so it was not timed on an idle machine.
+The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `make ci` took 46 minutes on 8 cores that a second full `make test` and a `make pnr` shared at the same time, so it was not timed on an idle machine, and whether it stays within half an hour there is not known.
 
 ## Features
 
@@ -105,8 +105,8 @@ reset configuration, pruning and decimation included.
 | 8 ns at the ASAP7 slow corner | 77,247 cells, 10,188.0 um², worst setup slack +1,213.4 ps (the gear flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
 | Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +432.2 ps (WC) and worst hold slack +13.5 ps (BC) per unit, +1,966.3 ps and +13.5 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | 98.6 % of lines (2,014 of 2,043), 97.1 % of branches (1,053 of 1,085), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
-| 30 planted faults, at most two waived | 29 killed by their tests, M04 proved equivalent, none waived | `make mutants` |
+| 90 % line and branch coverage | 98.7 % of lines (2,141 of 2,169), 96.7 % of branches (1,119 of 1,157), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
+| 30 planted faults, at most two waived | 28 killed by their tests, M04 and M35 proved equivalent, none waived | `make mutants` |
 | Formal properties | retrain and signal-loss bounds, the outcome of a BLIND round and the IDLE hold-off, FFE latency in every pruning state, one PI code per cycle from an unknown start with the single power-up jump, tone lock only above the threshold and after the confirmation dwell, the crossing gear only in tracking, the learned drift held while the cells are merged, and a coasting cell only in tracking and without PLL steps: all proved | `make formal` |
 
 ## Physical design
