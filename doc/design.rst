@@ -144,15 +144,18 @@ Timing recovery
     integrator would follow the slips, sometimes to the wrong sign. Each
     register adds its step at full width and saturates the sum.
 
-    The frequency register has 32 fractional bits, so the integral step of
-    the tracking gear is not rounded. Rounding it half up had added a
-    constant frequency step that the loop could only cancel with a phase
-    offset of about 0.7 codes on 1 m, where the detector slope after the AGC
-    is lowest (about 4.4e-4 of full scale per code, against 8e-4 to 1.4e-3
-    on most cables). With ``KP_TRACK`` 9 the tracking loop is damped only
-    to about 0.35 there, so the frequency error left at the end of TRAIN can
-    swing the phase 4 to 5 codes off the detector zero for tens of thousands
-    of symbols after lock.
+    The detector slope after the AGC is lowest on the shortest cables of
+    class 0, about 3.4e-4 to 4.4e-4 of full scale per code on 1 m and 5 m
+    against 8e-4 to 1.4e-3 elsewhere. The tracking shifts are chosen for
+    that slope: with ``KP_TRACK`` 8 and ``KI_TRACK`` 19 the loop has a
+    damping of about 0.6 on 1 m and 1.0 on 100 m. With ``KP_TRACK`` 9 it
+    was 0.35 on 1 m with a period of about 74,000 symbols, so the 5 to 10 ppm
+    of frequency error left at the end of TRAIN swung the phase 4 to 5 codes
+    off the detector zero for tens of thousands of symbols after lock. The
+    frequency register has 32 fractional bits, so the integral step of the
+    tracking gear is not rounded. Rounding it half up had added a constant
+    frequency step that the loop could only cancel with a phase offset of
+    about 0.7 codes on 1 m.
 
 Equalizer adaptation
     One LMS engine with one multiplier serves all FFE taps in round-robin

@@ -1395,7 +1395,7 @@ MU_RFI                12:8    W_TRACK          8        weight step shift, track
 MU_RFI                20:16   LEAK             16       weight leak shift
 TR_GAIN               4:0     KP_ACQ           6        proportional shift, acquisition
 TR_GAIN               12:8    KI_ACQ           14       integral shift, acquisition
-TR_GAIN               20:16   KP_TRACK         9        proportional shift, tracking
+TR_GAIN               20:16   KP_TRACK         8        proportional shift, tracking
 TR_GAIN               28:24   KI_TRACK         19       integral shift, tracking
 RFI_PLL               4:0     KP_PULLIN        10
 RFI_PLL               12:8    KI_PULLIN        17

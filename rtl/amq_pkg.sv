@@ -375,7 +375,7 @@ package amq_pkg;
       rfi_leak: 5'd16,
       tr_kp_acq: 5'd6,
       tr_ki_acq: 5'd14,
-      tr_kp_track: 5'd9,
+      tr_kp_track: 5'd8,
       tr_ki_track: 5'd19,
       pll_kp_pullin: 5'd10,
       pll_ki_pullin: 5'd17,

@@ -357,7 +357,7 @@
 #define AMQ_TR_GAIN_KP_TRACK_MASK                    0x001F0000u
 #define AMQ_TR_GAIN_KI_TRACK_SHIFT                   24u
 #define AMQ_TR_GAIN_KI_TRACK_MASK                    0x1F000000u
-#define AMQ_TR_GAIN_RESET                            0x13090E06u
+#define AMQ_TR_GAIN_RESET                            0x13080E06u
 
 /* RFI_PLL (RW) */
 #define AMQ_RFI_PLL_KP_PULLIN_SHIFT                  0u
