@@ -97,13 +97,13 @@ reset configuration, pruning and decimation included.
 | Target | Measured | Measured by |
 | --- | --- | --- |
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
-| Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.85 dB against a bound of -23.98 dB (0.13 dB over) with every tap live; -23.84 dB against -23.94 dB (0.10 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
+| Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.82 dB against a bound of -23.98 dB (0.16 dB over) with every tap live; -23.76 dB against -23.94 dB (0.18 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.7 to 41.9 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
-| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 63 runs locks, in 14,907 to 22,886 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), one run on each other cable, and a second seed at 1 m, +200 ppm and amplitude 105 %. Worst per cable: 100 m 18,956, 90 m loss variant 22,886, 65 m 21,858, 50 m 16,947, 30 m loss variant 16,945, 10 m 17,638, 1 m 17,871. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.6 to 43.1 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
+| Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 69 runs locks, in 14,900 to 24,169 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m at +200 ppm and amplitude 105 % (eight seeds), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 21,625, 90 m loss variant 24,169, 80 m 22,856, 65 m 17,925, 50 m 18,071, 30 m loss variant 17,376, 10 m 17,650, 1 m 17,761. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
-| 8 ns at the ASAP7 slow corner | 77,247 cells, 10,188.0 um², worst setup slack +1,213.4 ps (the gear flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
-| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +432.2 ps (WC) and worst hold slack +13.5 ps (BC) per unit, +1,966.3 ps and +13.5 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
+| 8 ns at the ASAP7 slow corner | 77,454 cells, 10,242.0 um², worst setup slack +1,039.8 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
+| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +405.4 ps (WC) and worst hold slack +12.0 ps (BC) per unit, +2,452.0 ps and +12.0 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.7 % of lines (2,141 of 2,169), 96.7 % of branches (1,119 of 1,157), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 28 killed by their tests, M04 and M35 proved equivalent, none waived | `make mutants` |
@@ -118,22 +118,24 @@ the unit, and the reg-reg column leaves out the paths that start at a port.
 
 | Unit | Cells | Registers | Area (um²) | Setup slack (ps) | Reg-reg setup slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| `u_fe` | 6,258 | 635 | 796.3 | +3,149.0 | +3,149.0 |
-| `u_ffe` | 12,263 | 1,343 | 1,626.2 | +3,397.7 | +4,533.8 |
-| `u_rfi` | 20,951 | 1,824 | 2,735.2 | +1,213.4 | +1,213.4 |
-| `u_dfe` | 6,731 | 776 | 863.1 | +1,414.4 | +3,797.9 |
-| `u_tr` | 2,280 | 373 | 305.8 | +3,715.1 | +4,594.1 |
-| `u_acq` | 17,055 | 2,014 | 2,382.3 | +4,144.3 | +4,144.3 |
-| `u_seq` | 4,301 | 326 | 499.4 | +2,753.5 | +4,330.7 |
-| `u_regs` | 7,397 | 1,422 | 978.2 | +2,788.7 | +6,520.5 |
-| whole design | 77,247 | 8,713 | 10,188.0 | +1,213.4 | |
+| `u_fe` | 6,270 | 635 | 798.5 | +3,312.7 | +3,312.7 |
+| `u_ffe` | 12,071 | 1,343 | 1,622.3 | +2,951.0 | +4,630.6 |
+| `u_rfi` | 21,117 | 1,857 | 2,754.6 | +1,213.5 | +1,213.5 |
+| `u_dfe` | 6,651 | 776 | 856.5 | +1,039.8 | +3,824.7 |
+| `u_tr` | 2,397 | 389 | 317.8 | +3,585.3 | +4,395.4 |
+| `u_acq` | 17,047 | 2,014 | 2,383.3 | +4,151.2 | +4,151.2 |
+| `u_seq` | 4,390 | 346 | 514.5 | +3,351.1 | +4,385.3 |
+| `u_regs` | 7,498 | 1,442 | 992.4 | +3,059.4 | +6,523.3 |
+| whole design | 77,454 | 8,802 | 10,242.0 | +1,039.8 | |
 
-The worst path runs from the gear flag of tone cell 0's detector into its
-drift register. The verdicts on the distance between the two cells' words
-are registered, so no comparison of both words reaches the oscillator's
-adders. The worst slack of the paths to the outputs is +3,607.3 ps, the
-layout estimate of synthesis meets the clock with 1,478 ps to spare, and the
-only inferred memory holds 248 bits.
+The worst path runs from an APB address input through the tap write into a
+DFE tap accumulator. In the tone unit the worst path (+1,213.5 ps) runs from
+the gear flag of tone cell 1's detector into its drift register, because the
+verdicts on the distance between the two cells' words are registered and no
+comparison of both words reaches the oscillator's adders. The worst slack of
+the paths to the outputs is +3,607.3 ps, the layout estimate of synthesis
+meets the clock with 1,310 ps to spare, and the only inferred memory holds
+248 bits.
 
 The synthesized design is larger than the 40,000 cells up to which a block is
 laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
@@ -150,32 +152,29 @@ reset is timed from the clock tree on. No timing exception is used.
 
 | Unit | Cells | Synthesis area (um²) | Placed area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `amq_fe` | 6,090 | 770.9 | 848.5 | +1,315.5 | +24.3 | +1,404.4 | +17.5 | 7,755 | 0 | equivalent |
-| `amq_ffe` | 10,749 | 1,445.3 | 1,586.0 | +2,581.7 | +60.0 | +3,692.9 | +17.5 | 13,862 | 0 | equivalent |
-| `amq_rfi` | 19,890 | 2,576.8 | 2,777.9 | +521.3 | +57.4 | +1,179.8 | +15.2 | 25,241 | 0 | equivalent |
-| `amq_dfe` | 6,643 | 859.3 | 943.3 | +2,359.3 | +62.1 | +3,558.4 | +17.1 | 8,362 | 0 | equivalent |
-| `amq_tr` | 2,289 | 304.5 | 341.4 | +2,605.1 | +30.5 | +3,701.0 | +14.3 | 2,919 | 0 | equivalent |
-| `amq_acq` | 17,123 | 2,378.0 | 2,505.2 | +2,984.7 | +55.5 | +3,885.6 | +13.5 | 21,350 | 0 | equivalent |
-| `amq_seq` | 4,176 | 492.4 | 590.8 | +432.2 | +60.9 | +988.5 | +17.8 | 6,187 | 0 | equivalent |
-| `amq_regs` | 7,073 | 922.3 | 1,335.4 | +1,455.5 | +31.7 | +1,676.6 | +17.4 | 12,705 | 0 | equivalent |
+| `amq_fe` | 6,129 | 772.8 | 848.3 | +1,318.2 | +21.9 | +1,405.9 | +16.4 | 7,734 | 0 | equivalent |
+| `amq_ffe` | 10,745 | 1,443.8 | 1,574.0 | +2,641.2 | +58.9 | +3,705.9 | +17.3 | 13,691 | 0 | equivalent |
+| `amq_rfi` | 21,695 | 2,814.5 | 3,034.2 | +519.6 | +46.7 | +1,182.8 | +12.0 | 27,389 | 0 | equivalent |
+| `amq_dfe` | 6,655 | 860.2 | 947.8 | +2,323.4 | +67.3 | +3,538.2 | +14.3 | 8,420 | 0 | equivalent |
+| `amq_tr` | 2,416 | 319.9 | 359.9 | +2,645.1 | +40.0 | +3,720.5 | +14.7 | 3,069 | 0 | equivalent |
+| `amq_acq` | 17,111 | 2,377.8 | 2,506.5 | +2,845.5 | +57.0 | +3,820.7 | +14.6 | 21,375 | 0 | equivalent |
+| `amq_seq` | 4,324 | 509.3 | 602.6 | +405.4 | +60.6 | +978.9 | +16.4 | 6,271 | 0 | equivalent |
+| `amq_regs` | 7,207 | 935.8 | 1,317.4 | +1,392.4 | +39.8 | +1,646.8 | +15.0 | 12,603 | 0 | equivalent |
 
 Cells and synthesis area are those of the unit netlist, and placed area is the
 standard-cell area after layout, buffers and repair included. Slacks are
 taken on the extracted wires of the routed unit. DRC counts the router's
 violations, and no net has an antenna violation. The equivalence checker
 proves each routed netlist equal to the RTL of its unit.
-The `amq_rfi` row was laid out before the coast of passing tone cells was
-added, and `make pnr` has not been run on it since. The synthesis table above
-includes the coast.
 
-Timed together, the routed units have a worst setup slack of +1,966.3 ps at WC
-and +3,839.1 ps at BC, and a worst hold slack of +28.6 ps at WC and +13.5 ps
+Timed together, the routed units have a worst setup slack of +2,452.0 ps at WC
+and +3,803.2 ps at BC, and a worst hold slack of +27.4 ps at WC and +12.0 ps
 at BC. The whole-design netlist of `make synth` runs in the simulator with
 the platform's cell models and without the checkers and probes that bind into
 the RTL: it passes `top/manual_100m_0`, and `dv/tb/tb_reset_x.sv`, which starts
 every register at X, finds every control output known after reset. `make pnr`
-took 28 minutes on 8 cores shared with other runs, with the flow on 3 of them,
-and `build/pnr/summary.txt` gives the time of every step.
+took 23 minutes on 8 cores shared with a `make ci` run, with the flow on 3 of
+them, and `build/pnr/summary.txt` gives the time of every step.
 
 ## Release
 
