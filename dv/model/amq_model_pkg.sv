@@ -603,11 +603,32 @@ package amq_model_pkg;
     logic pslverr;
   } port_cycle_t;
 
+  // Fault count and first fault of a rule checker
+  virtual class amq_rule_faults;
+    longint faults;
+    string first_fault;
+    local string rule_name;
+
+    function new(string name);
+      rule_name = name;
+      faults = 0;
+      first_fault = "";
+    endfunction
+
+    protected function void fault(longint cycle, string text);
+      faults++;
+      if (first_fault == "") begin
+        $sformat(first_fault, "cycle %0d: %s", cycle, text);
+        $display("[model] %s rule: %s", rule_name, first_fault);
+      end
+    endfunction
+  endclass
+
   // Reset rules at the ports, cycle by cycle
   //
   // Edges are counted from 1 within each reset, and the outputs of a cycle are those that its
   // opening edge produced, so the k-th cycle of a reset follows the k-th edge with rst_n low.
-  class amq_reset_rules;
+  class amq_reset_rules extends amq_rule_faults;
     localparam int POWER_UP_EDGES = 128;
     localparam int CODES = 2 ** PI_W;
     localparam int HALF_TURN = CODES / 2;
@@ -624,11 +645,10 @@ package amq_model_pkg;
     longint jump_cycle;
     int start_code;
     longint walked_codes;
-    longint faults;
-    string first_fault;
 
     // Start at time zero to take the first reset as the power-up one
     function new(bit from_power_up);
+      super.new("reset");
       power_up = from_power_up;
       started = 0;
       sampled_low = 0;
@@ -641,16 +661,6 @@ package amq_model_pkg;
       jump_cycle = -1;
       start_code = -1;
       walked_codes = 0;
-      faults = 0;
-      first_fault = "";
-    endfunction
-
-    local function void fault(longint cycle, string text);
-      faults++;
-      if (first_fault == "") begin
-        $sformat(first_fault, "cycle %0d: %s", cycle, text);
-        $display("[model] reset rule: %s", first_fault);
-      end
     endfunction
 
     // Take the ports of one cycle, the rst_n driven in it included
@@ -764,7 +774,7 @@ package amq_model_pkg;
   // whole scan of unheld symbols after the hold ends. A pull-in that began in BLIND and runs on
   // into TRAIN leaves the schedule open, because the specification does not say whether its
   // BLIND symbols count toward RFI_FREEZE, and so does TRAIN or TRACK without a freeze length.
-  class amq_scan_rules;
+  class amq_scan_rules extends amq_rule_faults;
     localparam int CELLS = 2;
     localparam int DWELL = 128;
     localparam int GROUPS = 8;
@@ -801,11 +811,10 @@ package amq_model_pkg;
     int checked_tracking;
     longint shortest_gap;
     int busy_while_paused;
-    longint faults;
-    string first_fault;
 
     // A freeze length of 0 leaves TRAIN and TRACK unchecked
     function new(int average, int freeze = 0);
+      super.new("scan");
       scan_symbols = GROUPS * DWELL * (1 << average);
       freeze_symbols = freeze;
       known = 0;
@@ -832,16 +841,6 @@ package amq_model_pkg;
       checked_tracking = 0;
       shortest_gap = -1;
       busy_while_paused = 0;
-      faults = 0;
-      first_fault = "";
-    endfunction
-
-    local function void fault(longint cycle, string text);
-      faults++;
-      if (first_fault == "") begin
-        $sformat(first_fault, "cycle %0d: %s", cycle, text);
-        $display("[model] scan rule: %s", first_fault);
-      end
     endfunction
 
     // Take the word ports of one cycle: a handover loads bin k as k · 2^17, k from 1 to 63
