@@ -194,7 +194,7 @@ test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over a coast of about 1.6 million symbols the words drift up to 1,800 LSB off their tones, so the suppression falls to about 5 dB inside the window and 6 decisions are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so tone 0 is 24.2 dB down at 77.9 kHz apart, just outside the window. The other 38 crossing lines pass. |
+| `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over a coast of about 1.6 million symbols the words drift up to 1,800 LSB off their tones, so the suppression falls to about 5 dB inside the window and 6 decisions are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so tone 0 is 24.7 dB down at 78.0 kHz apart, just outside the window. The other 38 crossing lines pass. |
 | `top/nyquist_tone` | A tone at 62.45 MHz, just below half the symbol rate, on 10 m in TRACK. No cell word passes half the symbol rate, as the test checks, but no cell reports lock within 60,000 symbols, because the scan hands over bins far from the tone (about 7.8 and 45 MHz) and the cells are freed again. The test passed with the tracking proportional shift of the timing loop at 9. At 9 the loop is damped only to about 0.35 on 1 m, where the detector slope is lowest, so the phase settles more than 4 codes off the detector zero on three of eight seeds at +200 ppm and amplitude 105 %, and a weak tone (`top/tone_weak`) and an amplitude-modulated tone (`top/tone_am_bursts_s2`) fail to lock, so the reset value is 8. The same test on a second seed passes. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m. The DFE taps there add up to about 1.7 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error while the level and the taps follow with a time constant of about 16,000 symbols. 6,888 decisions are wrong after +3 dB, 9,787 after -3 dB and 6 after -1.5 dB. The -1.5 dB step passed until the first reset of the testbench grew to the 128 cycles that the specification asks after power-up, which moved the step against the data. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
