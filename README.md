@@ -56,7 +56,7 @@ The specification of the ports, registers, formats and latency is
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `make ci` took 46 minutes on 8 cores that a second full `make test` and a `make pnr` shared at the same time, so it was not timed on an idle machine, and whether it stays within half an hour there is not known.
+The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `.ci/run` (`make ci`) took 35 minutes on a clean clone on 8 cores that other test runs partly shared, so it was not timed on an idle machine, and whether it stays within half an hour there is not known.
 
 ## Features
 
