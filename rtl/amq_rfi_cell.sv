@@ -199,6 +199,16 @@ module amq_rfi_cell
   logic                               held;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Find the leading power of two of |w|^2, at least the normalization floor
+  function automatic logic [POWER_INDEX_W-1:0] leading_exponent(input logic [POWER_W-1:0] value);
+    logic [POWER_INDEX_W-1:0] exponent;
+    exponent = POWER_INDEX_W'(NORM_FLOOR);
+    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
+      if (value[k]) exponent = POWER_INDEX_W'(k);
+    end
+    return exponent;
+  endfunction
+
   // Cell state
   assign take_handover = handover && !free_all;
   assign faint = (power < cfg.rfi_rel_thr) && !(pair_shared && tracking);
@@ -496,12 +506,7 @@ module amq_rfi_cell
   end
 
   // Normalize by the leading power of two of |w|^2 taken with the product
-  always_comb begin
-    detector_exponent = POWER_INDEX_W'(NORM_FLOOR);
-    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
-      if (detector_power[k]) detector_exponent = POWER_INDEX_W'(k);
-    end
-  end
+  assign detector_exponent = leading_exponent(detector_power);
 
   assign detector_norm = (NORM_W'(detector_raw) <<< NORM_LEFT) >>>
       (detector_exponent - POWER_INDEX_W'(NORM_FLOOR));
@@ -551,12 +556,7 @@ module amq_rfi_cell
   end
 
   // Leading power of two of the held |w|^2, for the phase test of the lock
-  always_comb begin
-    norm_exponent = POWER_INDEX_W'(NORM_FLOOR);
-    for (int k = NORM_FLOOR + 1; k < POWER_W; k++) begin
-      if (power[k]) norm_exponent = POWER_INDEX_W'(k);
-    end
-  end
+  assign norm_exponent = leading_exponent(power);
 
   // A pull-in that strays a bin from the word it was handed follows noise,
   // because the scan's word is within half a bin of a real tone
