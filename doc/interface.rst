@@ -29,7 +29,8 @@ uncertainty of the 8 ns clock for this reason.
 Ports
 -----
 
-All outputs are driven by registers. All inputs are sampled on the rising edge
+All outputs except ``mse`` are driven by registers, and ``mse`` comes from a
+register through the rounding logic. All inputs are sampled on the rising edge
 of ``clk``.
 
 ==============  =====  =====  ========================================================
@@ -220,8 +221,9 @@ Code    State     Behaviour
 3       TRAIN     Decision-directed, acquisition gear, ``dec_valid`` high.
 4       TRACK     ``lock`` high, tracking gear. After the settle dwell the prune
                   policy runs, and the tracking decimation applies once it ends.
-5       MANUAL    Software-loaded taps and level, no equalizer adaptation. Timing and
-                  AGC run. ``dec_valid`` high.
+5       MANUAL    Software-loaded taps and level, no equalizer adaptation. Timing in
+                  its acquisition gear (``STATUS.GEAR`` 0) and AGC run.
+                  ``dec_valid`` high.
 ======  ========  ===================================================================
 
 ``dec_valid`` is high for the symbols decided while the state is TRAIN, TRACK
@@ -460,17 +462,22 @@ Offset removal subtracts a slow running mean of the samples. It is frozen in
 IDLE and while the BLW estimator runs in its fast gear.
 
 The AGC works on windows of 2^``AGC_WINDOW.WINDOW`` symbols. At the end of a
-window it compares the mean of \|``adc_data``\| with ``AGC_TARGET`` and counts the
-clipped samples. In the AGC state it steps ``pga_gain`` by one code per window:
-down when the clip count exceeds ``AGC_CLIP.LIMIT`` or the mean exceeds the
-target by more than ``AGC_DEADBAND.ACQ``, up when the mean is below the target
-by more than ``AGC_DEADBAND.ACQ``. Windows run back to back, and the first
-one starts with the first sample after reset. The decision on a window changes
-``pga_gain`` three cycles after the window's last sample was on ``adc_data``.
-After a step, the next window starts with the first sample taken at the new
-gain, so the six samples in between are left out. The AGC has settled after
-``AGC_WINDOW.SETTLE`` consecutive windows without a step. A step that would pass
-code 0 or 31 is not taken and raises the ``AGC_LIMIT`` interrupt.
+window it compares the mean of \|``adc_data``\| with ``AGC_TARGET`` and counts
+the clipped samples. The mean is the window's sum shifted right by
+``AGC_WINDOW.WINDOW``, so it is truncated to whole codes, against ``AGC_TARGET``
+and in signal detect alike. In the AGC state it steps ``pga_gain`` by one code
+per window: down when the clip count exceeds ``AGC_CLIP.LIMIT`` or the mean
+exceeds the target by more than ``AGC_DEADBAND.ACQ``, up when the mean is below
+the target by more than ``AGC_DEADBAND.ACQ``. Windows run back to back, and the
+first one starts with the value on ``adc_data`` in the last cycle of reset,
+which the edge that ends reset captures. A new ``AGC_WINDOW.WINDOW`` takes
+effect from the next window, so the window in progress ends at its old size. The
+decision on a window changes ``pga_gain`` three cycles after the window's last
+sample was on ``adc_data``. After a step, the next window starts with the first
+sample taken at the new gain, so the six samples in between are left out. The
+AGC has settled after ``AGC_WINDOW.SETTLE`` consecutive windows without a step.
+A step that would pass code 0 or 31 is not taken and raises the ``AGC_LIMIT``
+interrupt.
 
 The clip count leaves out a clipped sample whose symbol the decision
 broadcast marks valid and erased. Because that mark comes 13 cycles after the
@@ -721,8 +728,11 @@ the cursor.
 The policy first measures a reference, the mean of the ``mse`` port over
 2^``PRUNE_GUARD.AVERAGE`` counted symbols. A step then powers down, in one
 cycle, every live non-cursor tap below its threshold. ``TAP_MASK`` changes in
-the next cycle and the timing hold starts. The check window of the step
-follows in three parts, each of a count of counted symbols:
+the next cycle and the timing hold starts. The step is taken in the cycle after
+the last counted symbol of the reference or measure part, or, if a pause holds
+it, in the first cycle after the pause. From the next cycle the re-adapt
+part's gear and strobe apply, and its count starts once the timing hold that
+the step starts has ended. The check window of the step follows in three parts, each of a count of counted symbols:
 
 ==================  ==============================  ===============================
 Part                Length                          Equalizer
@@ -903,7 +913,9 @@ and its step saturates, so a step from one bound toward the other that is
 larger than the range ends exactly at the other bound. The frequency register
 saturates at ±1/16 code per symbol (about ±488 ppm). ``SAT_FLAGS`` bit 6 is set
 when the frequency saturates, and when a single phase step exceeds ±8 codes or
-a single frequency step exceeds ±1/16 code per symbol.
+a single frequency step exceeds ±1/16 code per symbol. Such a step sets the flag
+once the detector has formed it, even if the loop stops (a restart) or a hold
+or the run flag starts before it lands and the symbol is not used.
 
 In BLIND the frequency register integrates only in cycles in which the MSE
 estimate is below ``MSE_HANDOVER``. In the other BLIND cycles the integral
@@ -1348,7 +1360,9 @@ The sequencer is in IDLE from the cycle after the access phase of the
 restart write, and the adaptive state is re-initialized at the end of that
 cycle. A read whose setup phase falls in that cycle therefore returns the
 value from before the restart, and reads from the next transfer on return the
-re-initialized values.
+re-initialized values. After a write that clears ``CTRL.ENABLE``, or clears
+``CTRL.MANUAL`` in MANUAL, the sequencer is in IDLE from the second cycle
+after the access phase.
 
 APB port
 --------
@@ -1661,7 +1675,8 @@ The register takes the value at the end of the access phase, and it is read
 back from the next cycle (W). The slicer uses a new level from the decision
 made in cycle W, DFE taps 1 and 2 from cycle W + 1 and DFE taps 3 to 10 from
 cycle W + 2, because the DFE sums its far taps ahead. An FFE tap acts on the
-products formed from cycle W. A later preset load overwrites the value.
+products of the samples on the conditioned sample stream from cycle W, which
+were on ``adc_data`` from cycle W - 4. A later preset load overwrites the value.
 Reading ``TAP_WRITE`` returns the last accepted write.
 
 Shadow capture

@@ -78,9 +78,10 @@ skip one. In IDLE and ECHO the phase steps one code per frame. In TRAIN and
 TRACK each step is followed by a dwell of ``PHASE_DWELL`` symbols, in which the
 echo canceller updates on every frame and the MSE alarm is held, because one
 code moves the echo by up to -17 dB relative to the far end at 1,000 m.
-``STATUS.PHASE_BUSY`` is high from a step until its dwell ends, and the
-interrupt status bit ``PHASE_DONE`` is set when ``pi_code`` has reached
-``MASTER_PHASE`` and the last dwell has ended.
+``STATUS.PHASE_BUSY`` is high in TRAIN and TRACK from a step until its dwell
+ends, and low during the steps of IDLE and ECHO and of a preset retry's move,
+which take no dwell. The interrupt status bit ``PHASE_DONE`` is set when
+``pi_code`` has reached ``MASTER_PHASE`` and the last dwell has ended.
 
 Ports
 -----
@@ -401,14 +402,21 @@ amplitude 1 at the ADC, T is the symbol period, and phi is the delay of the
 ADC sample after the start of the DAC symbol (64 steps of T/128 in SLAVE role,
 ``pi_code`` steps in MASTER role). The first tap q(phi) is not zero.
 
-The standard hybrid passes the transmit pulse with a low-frequency mismatch
-term (gain 0.6, corner 250 kHz) and a damped resonance (gain 0.4 at 1.5 MHz,
-Q of 1.2). At phase 64 its first taps, per volt of local level, are 0.152,
-0.176, -0.006, -0.010 and 0.010, and all its energy lies in the first 64
-symbols. Two variants are built on it. One adds the reflection of a splice
-200 m down the cable (reflection coefficient 0.2, through 400 m of cable,
-15 symbols later), and the other delays the whole echo by 20 symbols for the
-bulk delay.
+The standard hybrid passes the transmit pulse through a low-frequency mismatch
+term (gain 0.6, corner 250 kHz) and a damped resonance (gain 0.4 at
+f0 = 1.5 MHz, Q of 1.2),
+
+.. math::
+
+   H(f) = 1 + \frac{0.6}{1 + jf/250\,\mathrm{kHz}}
+        + 0.4\,\frac{jf/(1.2 f_0)}{1 + jf/(1.2 f_0) - (f/f_0)^2}
+
+and the echo is received through the anti-alias filter. At phase 64 its first
+taps, per volt of local level, are 0.152, 0.176, -0.006, -0.010 and 0.010, and
+all its energy lies in the first 64 symbols. Two variants are built on it. One
+adds the reflection of a splice 200 m down the cable (reflection coefficient
+0.2, through 400 m of cable, 15 symbols later), and the other delays the whole
+echo by 20 symbols for the bulk delay.
 
 At g = 1 and 2.4 Vpp sent locally, the echo at phase 64 is 12 dB over a far
 end at 1.0 Vpp on the 1,000 m cable, in power at the ADC. The testbench sets g
@@ -583,8 +591,10 @@ Transitions
 The sequencer evaluates the transitions once per frame, in slot 7, so a new
 state starts with slot 0 of the next frame. ``CTRL.ENABLE`` = 0, a restart and
 a frame error are the exceptions, and they take every state to IDLE in any
-slot. These and signal loss are not repeated in the table. Where several rows
-of one state hold in the same frame, the first of them in the table wins.
+slot. After a write that clears ``CTRL.ENABLE`` the sequencer is in IDLE from
+the second cycle after the access phase (a restart: see Reset). These and
+signal loss are not repeated in the table. Where several rows of one state hold
+in the same frame, the first of them in the table wins.
 
 ===================  ================================================================
 From, to             Condition
@@ -605,7 +615,14 @@ TRAIN, TRAIN         preset retry after ``TRAIN_TIMEOUT`` symbols without TRACK,
                      below
 ECHO, IDLE           MASTER: ``tx_active`` low, without ``SIGNAL_LOST``
 ECHO, TRAIN          MASTER: far-end signal detect after at least ``ECHO_MIN``
-                     symbols of the direct gear, and a preset is loaded
+                     symbols of the direct gear, and a preset is loaded. With an
+                     echo near its largest (12 dB, 2.4 Vpp sent locally on
+                     1,000 m) the residual after ``ECHO_MIN`` symbols at its reset
+                     value can read as the far end, and TRAIN then starts while
+                     the far end is silent. Its decisions are then mostly 0, so
+                     the activity check declares signal loss after
+                     ``LOSS_DWELL`` symbols, and the sequencer returns through
+                     IDLE to ECHO with the echo taps kept
 ECHO, TRAIN          SLAVE: ``tx_active`` low, with the flag and the taps kept
 ECHO, TRACK          SLAVE: the converged flag set, then the MSE below
                      ``MSE_LOCK`` for ``LOCK_DWELL`` symbols
@@ -666,8 +683,8 @@ when the MSE stays below ``MSE_EC`` for ``EC_DWELL`` consecutive symbols while
 ``tx_active`` is high and the transmit history is full (64 + ``EC_DELAY``
 symbols with ``tx_active`` high since it last rose). The dwell counts in
 TRAIN, TRACK and SLAVE ECHO, and not in MASTER ECHO, whose far end is
-silent. IDLE, an ECHO restart, every retrain and every MASTER preset retry
-clear it, and the echo taps are kept. While the flag is clear the
+silent. IDLE, every retrain and every MASTER preset retry clear the flag and
+keep the echo taps, and an ECHO restart clears both. While the flag is clear the
 canceller runs its direct gear, whose error is x_c itself. Once it is set the
 canceller runs its decision-directed gear, whose error is the slicer error. The
 decision-directed gear takes a decision only while the MSE that comes with it
@@ -755,7 +772,11 @@ dominates it. It uses the mean magnitude of x_c referred to the line through
 the gain code and the digital gain, shown in ``LINE_LEVEL`` in dB below 1 V.
 The level is taken over windows of 4,096 samples counted from the first
 sample after reset, and it reads 255 until the first window ends. The far end
-is present when ``LINE_LEVEL`` is at or below ``SD_THRESHOLD``.
+is present when ``LINE_LEVEL`` is at or below ``SD_THRESHOLD``. Signal detect
+is taken from each window's ``LINE_LEVEL`` when the window ends and holds until
+the next window ends, a return to IDLE included. An ``SD_THRESHOLD`` write
+therefore acts at the next window end, and a new MASTER link with ``ECHO_MIN``
+below 4,096 can leave ECHO on the last window of the previous link.
 The sequencer chooses the preset class from the same line level against
 ``CLASS_THR``, because in the MASTER role the gain code is set by the echo.
 
@@ -768,10 +789,16 @@ from AGC or MASTER ECHO, on a retrain and at every preset retry, sets the FFE
 taps from the row of the chosen cable class and the DFE taps and the level A
 from the same row multiplied by 2^-s, and it clears the far-end tail gain and
 state and restarts the MSE. The preset scale s (-3 to 3) is the power of two
-nearest to 192 / mean \|x_c\| (x_c in its LSB, so 192 is a mean of 96 ADC
-codes, and the mean a leaky one over 256 symbols), because in the MASTER role
-the AGC settles on the echo and the far end reaches the FFE up to 12 dB below
-the level the presets were made for. In the SLAVE role the AGC keeps s at 0.
+nearest to 192 / mean \|x_c\| (x_c in its LSB, so 192 is a mean of 96 ADC codes,
+and the mean a leaky one over 256 symbols), because in the MASTER role the AGC
+settles on the echo and the far end reaches the FFE up to 12 dB below the level
+the presets were made for. s is computed in both roles, and it is 0 while the
+mean is at least 135.75 and below 271.5 (192 within a factor of sqrt(2)). In the
+SLAVE role the AGC settles on the far end at ``AGC_TARGET``, so s comes out 0
+when the mean has followed the settled gain, as it does with the reset values of
+``AGC_CFG`` and ``AGC_TARGET``. Short windows with a small settle count (for
+example 16-symbol windows and a settle count of 1) can load a SLAVE preset with
+s = 1.
 The cursor tap keeps its preset value and never adapts, so the level A is the
 gain reference.
 
@@ -785,7 +812,8 @@ frame of that strobe.
 
 Every return to IDLE, a restart included, returns the level to 0 and restarts
 the MSE at 0xFFFF. It keeps the FFE and DFE taps and the tail gains until the
-next preset load.
+next preset load. In IDLE the MSE estimate runs on the level in use, so it
+stays at 0xFFFF unless software writes a level.
 
 Timing recovery
 ---------------
