@@ -214,9 +214,10 @@ startup runs end the prune policy with a slicer MSE above that tolerance, by
 ## Known issues
 
 Tests that fail on the design as it stands stay in the suites. They are listed
-in `dv/tests/known_failures.txt`, which the test runner reads so that they do
-not fail `make ci`, and below (the T1L receiver's in its own section). Each
-target of the requirements that a listed test misses is named in its row.
+in `dv/tests/known_failures.txt` and below (the T1L receiver's in its own
+section). Each line of that file names the message of the failure it waives,
+and a listed test still fails `make ci` on any other failure. Each target of
+the requirements that a listed test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
