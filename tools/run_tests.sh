@@ -7,7 +7,8 @@
 # usage: run_tests.sh SUITES BUILD_DIR [poppy] [verilator]
 # SUITES lines: SUITE TOP FILE_LISTS TEST_LISTS (both comma separated)
 # TEST_LIST lines: NAME [+PLUSARG ...] [CYCLE_LIMIT]; '#' starts a comment.
-# KNOWN (optional file) lines: SIM SUITE/NAME REASON, for failures in the known-issues list.
+# KNOWN (optional file) lines: SIM SUITE/NAME /PATTERN/ REASON, for failures in the known-issues
+# list. SIM is poppy, verilator or any, and PATTERN an extended regular expression.
 set -u
 suites=$1
 build=$2
@@ -18,6 +19,104 @@ root=$(pwd)
 mkdir -p "$build"
 rm -rf "$build/coverage"
 mkdir -p "$build/coverage"
+
+# Read the known-issues list
+#
+# A line that cannot be read fails the run instead of waiving nothing in silence. A pattern that
+# also matches any short text, the watchdog or an assertion would waive far more than its own
+# failure, so it is refused.
+declare -A waivers=()
+list_failures=0
+list_fail() {
+  echo "FAIL known-issues list $KNOWN: $1"
+  list_failures=$((list_failures + 1))
+}
+if [ -n "${KNOWN:-}" ]; then
+  if [ ! -f "$KNOWN" ]; then
+    list_fail "not found"
+  else
+    number=0
+    while IFS= read -r text || [ -n "$text" ]; do
+      number=$((number + 1))
+      [[ $text =~ ^[[:space:]]*(#|$) ]] && continue
+      if ! [[ $text =~ ^(poppy|verilator|any)\ +([^ /]+/[^ ]+)\ +/(([^/]|/[^ ])+)/\ +([^ ].*)$ ]]; then
+        list_fail "line $number is not SIM SUITE/NAME /PATTERN/ REASON: $(echo "$text" | cut -c1-120)"
+        continue
+      fi
+      sim=${BASH_REMATCH[1]}
+      test=${BASH_REMATCH[2]}
+      pattern=${BASH_REMATCH[3]}
+      grep -q -E -e "$pattern" < /dev/null 2> /dev/null
+      if [ $? -eq 2 ]; then
+        list_fail "line $number, $test: pattern is no extended regular expression"
+        continue
+      fi
+      if printf '%s\n' "" "x" "watchdog: cycle limit of 1000 reached" \
+        "[ProcAssertFail] concurrent assertion failed" "Assertion failed in tb: 'assert' failed." |
+        grep -q -E -x -e "$pattern"; then
+        list_fail "line $number, $test: pattern too broad, it matches a watchdog or assertion message"
+        continue
+      fi
+      if [ -n "${waivers[any $test]:-}" ] || [ -n "${waivers[$sim $test]:-}" ] ||
+        { [ $sim = any ] && [ -n "${waivers[poppy $test]:-}${waivers[verilator $test]:-}" ]; }; then
+        list_fail "line $number, $test: a second line for the same run"
+        continue
+      fi
+      waivers[$sim $test]=$pattern
+    done < "$KNOWN"
+  fi
+fi
+
+# Error lines of both simulators, and the prefixes that come before their messages
+error_lines='^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL|Error|Fatal)[:-]|[Aa]ssertion failed|^TEST .* FAILED'
+message_of=(
+  -e 's/^(ERROR|FATAL): [^ ]+:[0-9]+: //'
+  -e 's/^(\[[0-9]+\] )?%(Error|Fatal)(-[A-Za-z0-9_]+)?: //'
+  -e 's/^[^ ]+\.s?vh?:[0-9]+: //'
+  -e 's/^\[cycle [0-9]+\] //'
+)
+
+# Compare a failed run with the failure that its known-issues line waives
+#
+# Prints nothing when the run ended with its own FAILED line and every error message before it
+# matches the pattern, else the reason and the first line that does not fit.
+unwaived() {
+  local log=$1 status=$2 suite=$3 name=$4 pattern=$5 final errors messages unmatched late
+
+  # Own end of the test, no watchdog, crash or time-out
+  case $status in
+    1) ;;
+    124) echo "time limit of the runner"; return ;;
+    *) echo "exit status $status, not the end of the test"; return ;;
+  esac
+  final=$(grep -n -E "^TEST (${suite}_)?$name FAILED" "$log" | tail -n 1 | cut -d: -f1)
+  if [ -z "$final" ]; then
+    echo "no FAILED line at its end"
+    return
+  fi
+  if grep -q "watchdog: cycle limit" "$log"; then
+    echo "the watchdog ended it: $(grep -m1 "watchdog: cycle limit" "$log" | cut -c1-160)"
+    return
+  fi
+
+  # Every error before the FAILED line is the waived one
+  errors=$(head -n $((final - 1)) "$log" | grep -E "$error_lines")
+  if [ -z "$errors" ]; then
+    echo "no error message before the FAILED line"
+    return
+  fi
+  messages=$(sed -E "${message_of[@]}" <<< "$errors")
+  unmatched=$(grep -n -E -x -v -e "$pattern" <<< "$messages" | head -n 1 | cut -d: -f1)
+  if [ -n "$unmatched" ]; then
+    echo "not the listed failure: $(sed -n "${unmatched}p" <<< "$errors" | cut -c1-160)"
+    return
+  fi
+
+  # After the FAILED line only the testbench's own stop
+  late=$(tail -n +$((final + 1)) "$log" | grep -E "$error_lines" |
+    grep -v -E 'simulation failed|Verilog \$stop' | head -n 1)
+  [ -z "$late" ] || echo "error after the FAILED line: $(echo "$late" | cut -c1-160)"
+}
 
 # Arguments that name the sources of a suite
 sources() {
@@ -54,7 +153,7 @@ build_poppy() {
 run_one() {
   local sim=$1 suite=$2 top=$3 lists=$4 name=$5
   shift 5
-  local log="$build/$sim/$suite/$name.log" start status seconds known=no
+  local log="$build/$sim/$suite/$name.log" start status seconds pattern reason
   mkdir -p "$build/$sim/$suite"
   start=$(date +%s)
   case $sim in
@@ -70,9 +169,7 @@ run_one() {
   esac
   status=$?
   seconds=$(($(date +%s) - start))
-  if [ -n "${KNOWN:-}" ] && [ -f "$KNOWN" ] && grep -q -E "^($sim|any) $suite/$name( |$)" "$KNOWN"; then
-    known=yes
-  fi
+  pattern=${waivers[$sim $suite/$name]:-${waivers[any $suite/$name]:-}}
   # A failed assertion fails the test even where the test's own line says PASSED
   if grep -q -E "Assertion failed|^%Error|^Error:" "$log"; then
     [ "$status" -eq 0 ] && status=1
@@ -82,15 +179,20 @@ run_one() {
     rm -f "$build/coverage/$suite.$name.dat"
   fi
   if [ $status -eq 0 ] && grep -q -E "^TEST (${suite}_)?$name PASSED" "$log"; then
-    if [ $known = yes ]; then
+    if [ -n "$pattern" ]; then
       echo "PASS $sim $suite/$name (${seconds}s), listed as a known issue: take it off the list"
     else
       echo "PASS $sim $suite/$name (${seconds}s)"
     fi
-  elif [ $known = yes ]; then
-    echo "KNOWN $sim $suite/$name (${seconds}s, exit $status): in the known-issues list"
-  else
+  elif [ -z "$pattern" ]; then
     echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E '%Error|Error:|FAILED|Assertion failed' "$log" | cut -c1-160)"
+  else
+    reason=$(unwaived "$log" "$status" "$suite" "$name" "$pattern")
+    if [ -z "$reason" ]; then
+      echo "KNOWN $sim $suite/$name (${seconds}s, exit $status): the failure of its known-issues line"
+    else
+      echo "FAIL $sim $suite/$name (${seconds}s, exit $status): listed as a known issue, but $reason"
+    fi
   fi
 }
 
@@ -193,6 +295,7 @@ known=$(grep -c '^KNOWN' "$results")
 if [ $((passed + failed + known)) -ne "$expected" ]; then
   failed=$((expected - passed - known))
 fi
+failed=$((failed + list_failures))
 echo "known issues: $known"
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
