@@ -708,6 +708,12 @@ validity of the held decision, and it masks ``dec_valid`` and
 reaches the ports or the broadcast after the counter realigns, where its
 latency would no longer be 48 cycles.
 
+``ctrl.flush`` clears the validity of the held decision and of one made in its
+own cycle, and it drops the broadcast registered or shown in its cycle. No
+decision from before a restart or another return to IDLE therefore reaches the
+MSE or an adaptive loop after the re-initialization. The activity count still
+takes such a decision, because it describes the line.
+
 Updates
 ~~~~~~~
 

@@ -109,9 +109,11 @@ module amq_t1l_dfe
     else if (sample.slot == SLOT_PORT) f_ready <= equalized.f_valid;
   end
 
+  // Drop the held decision on a flush, and one made in the flush cycle, so that no decision
+  // from before a restart reaches the MSE or the broadcast after the re-initialization
   always_ff @(posedge clk) begin
     if (!rst_n) decided_valid <= 1'b0;
-    else if (!sample.aligned) decided_valid <= 1'b0;
+    else if (!sample.aligned || ctrl.flush) decided_valid <= 1'b0;
     else if (decide) decided_valid <= f_ready;
   end
 
@@ -367,7 +369,7 @@ module amq_t1l_dfe
       decision.mse          <= '1;
       decision.activity_low <= 1'b1;
     end else begin
-      broadcast <= decide && decided_valid;
+      broadcast <= decide && decided_valid && !ctrl.flush;
       if (decide && decided_valid) begin
         decision.symbol       <= decided[0];
         decision.error        <= error_held;
@@ -378,7 +380,7 @@ module amq_t1l_dfe
     end
   end
 
-  assign decision.valid = broadcast && sample.aligned;
+  assign decision.valid = broadcast && sample.aligned && !ctrl.flush;
 
   // Read back the taps, tail gain, level and MSE
   for (genvar k = 0; k < DFE_TAPS; k++) begin : g_coef

@@ -73,6 +73,9 @@ package amq_t1l_tests_meet_pkg;
 
   // Restart
   localparam int IDLE_HOLD_SYMBOLS = 4400;
+  localparam int RESTART_SETTLE_SYMBOLS = 1024;
+  localparam int RESTART_HOLD_SYMBOLS = 512;
+  localparam int MSE_UNSET = 16'hFFFF;
 
   // MASTER phase
   localparam int MASTER_PHASE_DEFAULT = 64;
@@ -1624,6 +1627,115 @@ package amq_t1l_tests_meet_pkg;
   endtask
 
 
+  // MSE across a restart in each slot of a frame
+  //
+  // From TRACK, a restart returns the sequencer to IDLE, and the MSE must read 0xFFFF from
+  // then until the preset load of the next TRAIN, whichever slot holds the access phase. The
+  // mse port follows the estimator through two registers, so the check starts one frame after
+  // the access phase and ends at the last STATUS read that still shows IDLE or AGC. Slot 7
+  // comes first, once with ENABLE kept and once with it cleared for a while in IDLE.
+  task automatic restart_mse(amq_t1l_env env);
+    corner_watch watch;
+    meet_ports ports;
+    logic [31:0] ctrl;
+    logic [31:0] status;
+    int slots[$] = '{SLOT_LAST, SLOT_LAST, 0, 1, 2, 3, 4, 5, 6};
+    bit ok;
+    start_slave(env, "100m", LEVEL_2V4, 0.0, 0, watch);
+    ports = start_ports(env);
+    bring_up(env, watch, 0, ok);
+    if (!ok) return;
+    watch.paused = 1;
+    env.wait_symbols(1);
+    env.read_ok(REG_CTRL, ctrl);
+
+    foreach (slots[k]) begin
+      bit held = k == 1;
+      bit holding = held;
+      logic [31:0] written = held ? ctrl & ~CTRL_ENABLE : ctrl;
+      longint access;
+      longint checked;
+      longint hold_end;
+      int settled;
+      int cycles = 0;
+      int wrong = 0;
+      int wrong_value = -1;
+      longint wrong_cycle = -1;
+      bit seen;
+
+      // Settle in TRACK
+      if (k > 0) begin
+        wait_lock(env, longint'(TRACK_TARGET) * FRAME_CYCLES, seen);
+        if (!seen) begin
+          env.error($sformatf("no lock within %0d symbols after the restart", TRACK_TARGET));
+          return;
+        end
+      end
+      env.wait_symbols(RESTART_SETTLE_SYMBOLS);
+      env.read_ok(REG_STATUS, status);
+      if (status[2:0] != ST_TRACK) begin
+        env.error($sformatf("state %0d before the restart in slot %0d", status[2:0], slots[k]));
+        return;
+      end
+
+      // Restart with its access phase in the slot
+      placed_write(env, ports.frame_after(4) + slots[k] - 1, REG_CTRL, written | CTRL_RESTART);
+      access  = env.apb.access_cycle;
+      settled = ports.mse(access);
+      if (settled < 0 || settled >= MSE_UNSET)
+        env.error($sformatf("MSE 0x%04h in the access cycle, no estimate to restart", settled));
+      checked  = access + FRAME_CYCLES - 1;
+      hold_end = access + longint'(RESTART_HOLD_SYMBOLS) * FRAME_CYCLES;
+
+      // Poll STATUS once per frame and check every cycle up to a read in IDLE or AGC
+      for (int frame = 0; frame < STATE_WAIT_FRAMES; frame++) begin
+        longint setup = ports.frame_after(2) + 2;
+        if (holding && setup > hold_end) begin
+          env.write_ok(REG_CTRL, ctrl);
+          holding = 0;
+          continue;
+        end
+        placed_read(env, setup, REG_STATUS, status);
+        if (status[2:0] != ST_IDLE && status[2:0] != ST_AGC) break;
+        if (holding && status[2:0] != ST_IDLE)
+          env.error($sformatf("state %0d with CTRL.ENABLE cleared by the restart", status[2:0]));
+        for (longint cycle = checked + 1; cycle <= setup; cycle++) begin
+          int value = ports.mse(cycle);
+          cycles++;
+          if (value != MSE_UNSET) begin
+            if (wrong == 0) begin
+              wrong_cycle = cycle;
+              wrong_value = value;
+            end
+            wrong++;
+          end
+        end
+        checked = setup;
+      end
+      if (status[2:0] != ST_TRAIN) begin
+        env.error($sformatf(
+                  "state %0d after the restart in slot %0d, no TRAIN", status[2:0], slots[k]));
+        return;
+      end
+      env.note($sformatf(
+               "restart in slot %0d%s: MSE 0x%04h before, %0d cycles of IDLE and AGC checked, %0d not 0xFFFF",
+               slots[k],
+               held ? " with ENABLE cleared" : "",
+               settled,
+               cycles,
+               wrong
+               ));
+      if (cycles < FRAME_CYCLES) env.error($sformatf("only %0d cycles checked", cycles));
+      if (wrong != 0)
+        env.error($sformatf(
+                  "restart in slot %0d: MSE 0x%04h from %0d cycles after the access phase, 0xFFFF until the preset load",
+                  slots[k],
+                  wrong_value,
+                  wrong_cycle - access
+                  ));
+    end
+  endtask
+
   task automatic run_test(string name, amq_t1l_env env, output bit found);
     found = 1;
     case (name)
@@ -1636,6 +1748,7 @@ package amq_t1l_tests_meet_pkg;
       "meet_master_phase_dwell": master_phase_dwell(env);
       "meet_master_phase_wrap": master_phase_wrap(env);
       "meet_tap_write_states": tap_write_states(env);
+      "meet_restart_mse": restart_mse(env);
       default: found = 0;
     endcase
   endtask
