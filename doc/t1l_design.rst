@@ -229,6 +229,7 @@ Signal                                      When
 ``decision.mse``                            read in slot 0, against ``MSE_EC``
 ``ctrl.strobe``, ``ec_every``, ``ec_dd``    read in slot 0
 ``ctrl.adapt_ec``, ``flush``, ``ec_clear``  read in every cycle, as are the ``CTRL`` bits
+                                            and ``regbus.update_stop``
 ``equalized.coef``                          taps 2p and 2p + 1 read in slot p + 1, taps
                                             14 and 15 in slot 0
 ``echo.estimate``                           echo(n) registered at the end of slot 0 of
@@ -323,11 +324,12 @@ An update frame starts in slot 0 when all of these hold:
 * no squash in the same cycle.
 
 A squash is ``ctrl.flush``, ``ctrl.ec_clear``, an accepted tap write to index
-0 to 63 or 96, a frame error, or ``sample.aligned`` low. The update goes on in
-slots 1 to 7 while the second item holds and no squash comes. Once it stops,
-the rest of the frame is dropped, also in the cycle of the squash. The gear and
-the step are taken in slot 0 and kept for the frame. ``tx_active`` falling
-therefore freezes the canceller with its taps kept.
+0 to 63 or 96, ``regbus.update_stop``, a frame error, or ``sample.aligned``
+low. The update goes on in slots 1 to 7 while the second item holds and no
+squash comes. Once it stops, the rest of the frame is dropped, also in the
+cycle of the squash. The gear and the step are taken in slot 0 and kept for
+the frame. ``tx_active`` falling therefore freezes the canceller with its taps
+kept.
 
 An update is in flight from the cycle its error arrives. In the direct gear
 the error x_c(f - 1) is registered at the end of slot 2 of frame f - 1, so a
@@ -450,8 +452,8 @@ Signal                             When
 ``decision.valid``, ``error``      slot 0
 ``ctrl.strobe``, ``ctrl.gear``     slot 0
 ``ctrl.adapt_ffe``                 every cycle, as are ``ctrl.preset_load``,
-                                   ``ctrl.flush``, ``CTRL.FREEZE`` and
-                                   ``regbus.tap_write``
+                                   ``ctrl.flush``, ``CTRL.FREEZE``,
+                                   ``regbus.update_stop`` and ``regbus.tap_write``
 ``equalized.f``, ``f_valid``       registered at the end of slot 5, strobe in slot 6 while
                                    ``sample.aligned`` is high
 ``equalized.coef``                 the live taps c_j, also on ``regbus.ffe_coef``
@@ -513,11 +515,11 @@ slots 0 to 7 of the strobe frame. Loads and tap writes are not counted. A pass s
 * three slot-0 cycles have passed since the last squash.
 
 A squash is ``ctrl.preset_load``, ``ctrl.flush``, ``CTRL.FREEZE``,
-``ctrl.adapt_ffe`` low, ``sample.aligned`` low, or any accepted tap write,
-whatever its index, because a DFE tap or the level changes the error as well.
-It drops the rest of the pass, blocks a write in its own cycle and restarts
-the count of three frames. After a squash in frame k the first
-pass starts in slot 0 of frame k + 4. Its error then comes from a filter pass
+``regbus.update_stop``, ``ctrl.adapt_ffe`` low, ``sample.aligned`` low, or any
+accepted tap write, whatever its index, because a DFE tap or the level changes
+the error as well. It drops the rest of the pass, blocks a write in its own
+cycle and restarts the count of three frames. After a squash in frame k the
+first pass starts in slot 0 of frame k + 4. Its error then comes from a filter pass
 and a slicer that saw only the coefficients that followed the squash, so no
 update is built on taps that are gone.
 
@@ -670,8 +672,8 @@ Signal                             When
 ``ctrl.gear``                      slot 7, for the steps
 ``ctrl.dec_enable``                slot 6
 ``ctrl.adapt_dfe``                 every cycle, as are ``ctrl.preset_load``,
-                                   ``ctrl.preset_class``, ``ctrl.flush``, ``CTRL.FREEZE``
-                                   and ``regbus.tap_write``
+                                   ``ctrl.preset_class``, ``ctrl.flush``, ``CTRL.FREEZE``,
+                                   ``regbus.update_stop`` and ``regbus.tap_write``
 ``dec_valid``, ``dec_symbol``      registered at the end of slot 6, strobe in slot 7 while
                                    ``sample.aligned`` is high
 ``decision``                       registered at the end of slot 7, strobe in slot 0 while
@@ -746,7 +748,7 @@ not 0 and writes the level. A frame is an update frame when all of these hold:
 * decision n is valid.
 
 A squash is ``ctrl.preset_load``, ``ctrl.flush``, ``CTRL.FREEZE``,
-``ctrl.adapt_dfe`` low or any accepted tap write.
+``regbus.update_stop``, ``ctrl.adapt_dfe`` low or any accepted tap write.
 
 MSE estimate
 ~~~~~~~~~~~~
@@ -1201,8 +1203,14 @@ Transfer schedule
 Every output of the block comes from a register, so the map is decoded in the
 setup phase and ``prdata`` and ``pslverr`` are registered at its end. A write
 lands at the end of the access phase, and the register bus pulses
-(``regbus.restart``, ``regbus.tap_write``) and the shadow capture are high in
-that access cycle, so the units act at the same edge as the registers.
+(``regbus.restart``, ``regbus.tap_write``, ``regbus.update_stop``) and the
+shadow capture are high in that access cycle, so the units act at the same edge
+as the registers.
+
+``regbus.update_stop`` marks an accepted write that sets ``CTRL.FREEZE`` or
+``CTRL.RESTART``. Every adaptive unit counts it as a squash, because the new
+``CTRL.FREEZE`` and the sequencer's flush act only from the next cycle, and an
+update that lands at the end of the access phase must be dropped as well.
 
 ===============  ===============================================================
 Phase            Action

@@ -294,8 +294,8 @@ module amq_t1l_dfe
   end
 
   // Drop an update in flight on a load, flush, freeze, write or stop
-  assign squash = ctrl.preset_load || ctrl.flush || regbus.cfg.freeze || !ctrl.adapt_dfe ||
-      regbus.tap_write;
+  assign squash = ctrl.preset_load || ctrl.flush || regbus.cfg.freeze || regbus.update_stop ||
+      !ctrl.adapt_dfe || regbus.tap_write;
 
   // Count the frames since the last squash, as the FFE does
   always_ff @(posedge clk) begin

@@ -111,7 +111,8 @@ module amq_t1l_ec
   // Decide the update of this frame in slot 0 and drop the rest of it on any squash
   assign tap_write_ec = regbus.tap_write && (regbus.tap_index < TAP_INDEX_W'(TAP_EC_BASE + EC_TAPS)
                                              || regbus.tap_index == TAP_INDEX_W'(TAP_EC_TAIL));
-  assign squash = ctrl.flush || ctrl.ec_clear || tap_write_ec || sample.frame_error || !run;
+  assign squash = ctrl.flush || ctrl.ec_clear || tap_write_ec || regbus.update_stop ||
+      sample.frame_error || !run;
   assign adapt_ok = ctrl.adapt_ec && sample.tx_active && regbus.cfg.ec_en && !regbus.cfg.freeze;
   // The decision-directed gear takes a broadcast only while its MSE is below MSE_EC. A preset
   // retry keeps the flag but closes the eye, and errors of wrong decisions would undo the taps.

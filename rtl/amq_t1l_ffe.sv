@@ -70,8 +70,8 @@ module amq_t1l_ffe
 
   // Drop every update in flight. Any accepted tap write counts, because a
   // DFE tap or the level changes the error as well.
-  assign squash = ctrl.preset_load || ctrl.flush || regbus.cfg.freeze || !ctrl.adapt_ffe ||
-      regbus.tap_write || !sample.aligned;
+  assign squash = ctrl.preset_load || ctrl.flush || regbus.cfg.freeze || regbus.update_stop ||
+      !ctrl.adapt_ffe || regbus.tap_write || !sample.aligned;
 
   // Hold the coefficients, the preset load before a write before an update
   for (genvar k = 0; k < FFE_TAPS; k++) begin : g_coef

@@ -6,6 +6,7 @@ interface amq_t1l_reg_if;
   // registers to units
   cfg_t cfg;
   logic restart;  // one-cycle pulse from CTRL.RESTART
+  logic update_stop;  // one-cycle pulse, accepted write that sets CTRL.FREEZE or CTRL.RESTART
   logic tap_write;  // one-cycle pulse, accepted write only
   logic [TAP_INDEX_W-1:0] tap_index;
   logic [TAP_DATA_W-1:0] tap_data;
@@ -63,6 +64,7 @@ interface amq_t1l_reg_if;
   modport regs(
       output cfg,
       output restart,
+      output update_stop,
       output tap_write,
       output tap_index,
       output tap_data,
@@ -143,6 +145,7 @@ interface amq_t1l_reg_if;
 
   modport ec(
       input cfg,
+      input update_stop,
       input tap_write,
       input tap_index,
       input tap_data,
@@ -153,6 +156,7 @@ interface amq_t1l_reg_if;
 
   modport ffe(
       input cfg,
+      input update_stop,
       input tap_write,
       input tap_index,
       input tap_data,
@@ -162,6 +166,7 @@ interface amq_t1l_reg_if;
 
   modport dfe(
       input cfg,
+      input update_stop,
       input tap_write,
       input tap_index,
       input tap_data,

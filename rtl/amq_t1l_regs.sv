@@ -285,9 +285,12 @@ module amq_t1l_regs
   );
 
   // Register bus. Restart and tap write act at the end of the access phase, so the units see
-  // them in that same cycle.
+  // them in that same cycle. CTRL.FREEZE and the flush of a restart act only from the next
+  // cycle, so the update stop drops the coefficient updates of the access cycle itself.
   assign regbus.cfg = config_q;
   assign regbus.restart = write_accept && restart_request;
+  assign regbus.update_stop = write_accept &&
+      (restart_request || (config_next.freeze && !config_q.freeze));
   assign regbus.tap_write = write_accept && tap_request;
   assign regbus.tap_index = tap_write_index_next;
   assign regbus.tap_data = tap_write_value_next;

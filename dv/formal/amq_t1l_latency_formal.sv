@@ -16,6 +16,7 @@ module amq_t1l_latency_formal
     input logic                      flush,
     input logic                      dec_enable,
     input logic                      tap_write,
+    input logic                      update_stop,
     input logic    [TAP_INDEX_W-1:0] tap_index,
     input logic    [ TAP_DATA_W-1:0] tap_data
 );
@@ -50,6 +51,7 @@ module amq_t1l_latency_formal
   assign sample.x_c = x_c;
   assign regbus.cfg = cfg;
   assign regbus.restart = 1'b0;
+  assign regbus.update_stop = update_stop;
   assign regbus.tap_write = tap_write;
   assign regbus.tap_index = tap_index;
   assign regbus.tap_data = tap_data;

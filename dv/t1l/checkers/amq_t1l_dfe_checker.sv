@@ -13,6 +13,7 @@ module amq_t1l_dfe_checker
     input logic        [CLASS_W-1:0] preset_class,
     input logic                      flush,
     input logic                      freeze,
+    input logic                      update_stop,
     input logic                      tap_write,
     input logic                      dec_enable,
     // ports and broadcast
@@ -44,7 +45,7 @@ module amq_t1l_dfe_checker
   int      expected_error;
 
   assign decide = aligned && slot == slot_t'(SLOT_LAST);
-  assign squash = preset_load || flush || freeze || !adapt_dfe || tap_write;
+  assign squash = preset_load || flush || freeze || update_stop || !adapt_dfe || tap_write;
 
   // Slice at +-A/2 and take e = y - A a, saturated, from the level of the same cycle
   always_comb begin
@@ -144,6 +145,7 @@ bind amq_t1l_dfe amq_t1l_dfe_checker u_dfe_checker (
     .preset_class    (ctrl.preset_class),
     .flush           (ctrl.flush),
     .freeze          (regbus.cfg.freeze),
+    .update_stop     (regbus.update_stop),
     .tap_write       (regbus.tap_write),
     .dec_enable      (ctrl.dec_enable),
     .dec_valid       (dec_valid),

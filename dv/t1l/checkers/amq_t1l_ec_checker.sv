@@ -15,6 +15,7 @@ module amq_t1l_ec_checker
     input logic                         flush,
     input logic                         ec_clear,
     input logic                         freeze,
+    input logic                         update_stop,
     input logic                         ec_en,
     input logic                         tap_write,
     input logic       [TAP_INDEX_W-1:0] tap_index,
@@ -35,7 +36,7 @@ module amq_t1l_ec_checker
 
   assign tap_write_ec = tap_write && (tap_index < TAP_INDEX_W'(TAP_EC_BASE + EC_TAPS)
                                       || tap_index == TAP_INDEX_W'(TAP_EC_TAIL));
-  assign squash = flush || ec_clear || tap_write_ec;
+  assign squash = flush || ec_clear || tap_write_ec || update_stop;
 
   always_comb begin
     all_clear = tail_gain == '0;
@@ -127,6 +128,7 @@ bind amq_t1l_ec amq_t1l_ec_checker u_ec_checker (
     .flush         (ctrl.flush),
     .ec_clear      (ctrl.ec_clear),
     .freeze        (regbus.cfg.freeze),
+    .update_stop   (regbus.update_stop),
     .ec_en         (regbus.cfg.ec_en),
     .tap_write     (regbus.tap_write),
     .tap_index     (regbus.tap_index),

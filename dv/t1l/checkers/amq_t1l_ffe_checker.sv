@@ -15,6 +15,7 @@ module amq_t1l_ffe_checker
     input logic      [    CLASS_W-1:0] preset_class,
     input logic                        flush,
     input logic                        freeze,
+    input logic                        update_stop,
     input logic                        tap_write,
     input logic      [TAP_INDEX_W-1:0] tap_index,
     input logic                        f_valid,
@@ -35,7 +36,7 @@ module amq_t1l_ffe_checker
   int pass_updates;
 
   // Recompute what drops an update, any accepted tap write included
-  assign squash = preset_load || flush || freeze || !adapt_ffe || tap_write;
+  assign squash = preset_load || flush || freeze || update_stop || !adapt_ffe || tap_write;
   assign cursor_written = tap_write && (tap_index == TAP_INDEX_W'(TAP_FFE_BASE + FFE_CURSOR));
 
   // Note in slot 0 whether the frame may update and in which gear
@@ -118,6 +119,7 @@ bind amq_t1l_ffe amq_t1l_ffe_checker u_ffe_checker (
     .preset_class(ctrl.preset_class),
     .flush       (ctrl.flush),
     .freeze      (regbus.cfg.freeze),
+    .update_stop (regbus.update_stop),
     .tap_write   (regbus.tap_write),
     .tap_index   (regbus.tap_index),
     .f_valid     (equalized.f_valid),

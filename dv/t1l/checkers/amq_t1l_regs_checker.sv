@@ -38,6 +38,7 @@ module amq_t1l_regs_checker
     input logic      [TAP_INDEX_W-1:0] tap_index,
     input logic                        tap_write_ok,
     input logic                        restart,
+    input logic                        update_stop,
     input ec_coef_t                    ec_coef          [   EC_TAPS],
     input ffe_coef_t                   ffe_coef         [  FFE_TAPS],
     input dfe_coef_t                   dfe_coef         [  DFE_TAPS],
@@ -48,6 +49,7 @@ module amq_t1l_regs_checker
 
   logic                        setup_phase;
   logic                        access_phase;
+  logic                        freeze_written;
   logic      [  REQUEST_W-1:0] request;
   logic      [  REQUEST_W-1:0] previous_request;
   logic                        previous_rst_n;
@@ -78,6 +80,7 @@ module amq_t1l_regs_checker
   assign setup_phase = psel && !penable;
   assign access_phase = psel && penable && pready;
   assign request = {paddr, pwrite, pwdata, pstrb};
+  assign freeze_written = ({paddr[APB_ADDR_W-1:2], 2'b00} == REG_CTRL) && pstrb[0] && pwdata[2];
 
   // Keep the previous cycle
   always_ff @(posedge clk) begin
@@ -160,6 +163,12 @@ module amq_t1l_regs_checker
   a_write_in_access :
   assert property (@(posedge clk) disable iff (!rst_n)
     write_accept |-> access_phase && pwrite && previous_setup);
+
+  // Stop the coefficient updates in the access cycle of a restart or of a write that sets
+  // FREEZE, and in no other cycle
+  a_update_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    update_stop == (restart || (write_accept && freeze_written && !config_q.freeze)));
 
   // Tap writes only when the setup phase saw adaptation stopped, and never past the level
   a_tap_write_allowed :
@@ -256,6 +265,7 @@ bind amq_t1l_regs amq_t1l_regs_checker u_regs_checker (
     .tap_index        (regbus.tap_index),
     .tap_write_ok     (regbus.tap_write_ok),
     .restart          (regbus.restart),
+    .update_stop      (regbus.update_stop),
     .ec_coef          (regbus.ec_coef),
     .ffe_coef         (regbus.ffe_coef),
     .dfe_coef         (regbus.dfe_coef),

@@ -75,6 +75,7 @@ package amq_t1l_tests_meet_pkg;
   localparam int IDLE_HOLD_SYMBOLS = 4400;
   localparam int RESTART_SETTLE_SYMBOLS = 1024;
   localparam int RESTART_HOLD_SYMBOLS = 512;
+  localparam int MEET_REQUEST_TRIALS = 4;
   localparam int MSE_UNSET = 16'hFFFF;
 
   // MASTER phase
@@ -1627,6 +1628,106 @@ package amq_t1l_tests_meet_pkg;
   endtask
 
 
+  // Freeze and restart against the equalizer updates in TRAIN
+  //
+  // A capture has its access phase two cycles before the request, and a second capture
+  // follows the request. Coefficients that land between the two may move, and those that
+  // land in the request's own cycle must keep their value: the DFE taps, the far-end tail
+  // gain and the level in slot 7, and FFE taps k and k + 8 in slot 7 - k. A restart returns
+  // the level to 0, so the level is compared only against a freeze.
+  task automatic equalizer_meets_request(amq_t1l_env env);
+    corner_watch watch;
+    meet_ports ports;
+    logic [31:0] ctrl;
+    logic [31:0] status;
+    longint frame;
+    int indices[$];
+    int request_slots[2] = '{SLOT_LAST, SLOT_LAST - 1};
+    int conclusive = 0;
+    bit seen;
+    start_slave(env, "100m", LEVEL_2V4, 0.0, 0, watch);
+    ports = start_ports(env);
+    env.write_ok(REG_LOCK_DWELL, DWELL_MAX);
+    fast_steps(env, 0);
+    wait_polled(env, watch, ST_TRAIN, AGC_WAIT_SYMBOLS, seen);
+    if (!seen) begin
+      env.error("no TRAIN");
+      return;
+    end
+    watch.paused = 1;
+    env.read_ok(REG_CTRL, ctrl);
+    equalizer_indices(indices);
+
+    for (int trial = 0; trial < 2 * MEET_REQUEST_TRIALS; trial++) begin
+      bit by_restart = trial % 2 == 1;
+      int slot = request_slots[(trial/2)%2];
+      string request = by_restart ? "restart" : "freeze";
+      int first[$];
+      int second[$];
+      int between = 0;
+      int same = 0;
+      longint request_cycle;
+
+      // Back in TRAIN with every update running
+      poll_state(env, ports, ST_TRAIN, STATE_WAIT_FRAMES, frame, status);
+      if (frame < 0) begin
+        env.error($sformatf("state %0d, no TRAIN for trial %0d", status[2:0], trial));
+        return;
+      end
+      env.wait_symbols(TRAIN_SETTLE_FRAMES);
+
+      // Capture, the request two cycles later, and a second capture
+      request_cycle = ports.frame_after(6) + longint'(slot);
+      capture_at(env, request_cycle - 2);
+      placed_write(env, request_cycle - 1, REG_CTRL,
+                   ctrl | (by_restart ? CTRL_RESTART : CTRL_FREEZE));
+      read_shadow(env, indices, first);
+      env.write_ok(REG_SHADOW_CTRL, 32'h1);
+      read_shadow(env, indices, second);
+      if (!by_restart) env.write_ok(REG_CTRL, ctrl);
+
+      // Compare by landing slot
+      foreach (indices[k]) begin
+        int landing = update_slot(indices[k]);
+        if (by_restart && indices[k] == TAP_LEVEL) continue;
+        if (second[k] == first[k]) continue;
+        if (landing == slot - 1 || landing == slot - 2) between++;
+        else if (landing == slot) begin
+          same++;
+          env.error($sformatf(
+                    "%s in slot %0d: %s moved from %0d to %0d, its update lands in that cycle",
+                    request,
+                    slot,
+                    tap_name(
+                        indices[k]
+                    ),
+                    first[k],
+                    second[k]
+                    ));
+        end else
+          env.error($sformatf(
+                    "%s in slot %0d: %s moved, it lands in slot %0d",
+                    request,
+                    slot,
+                    tap_name(
+                        indices[k]
+                    ),
+                    landing
+                    ));
+      end
+      env.note($sformatf(
+               "%s in slot %0d: %0d coefficients moved before the request, %0d in its cycle",
+               request,
+               slot,
+               between,
+               same
+               ));
+      if (between != 0) conclusive++;
+    end
+    if (conclusive < MEET_REQUEST_TRIALS)
+      env.error($sformatf("only %0d trials with an update before the request", conclusive));
+  endtask
+
   // MSE across a restart in each slot of a frame
   //
   // From TRACK, a restart returns the sequencer to IDLE, and the MSE must read 0xFFFF from
@@ -1749,6 +1850,7 @@ package amq_t1l_tests_meet_pkg;
       "meet_master_phase_wrap": master_phase_wrap(env);
       "meet_tap_write_states": tap_write_states(env);
       "meet_restart_mse": restart_mse(env);
+      "meet_equalizer_request": equalizer_meets_request(env);
       default: found = 0;
     endcase
   endtask

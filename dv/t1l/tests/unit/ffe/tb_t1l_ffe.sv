@@ -263,6 +263,7 @@ module tb_t1l_ffe;
 
     regbus.cfg = cfg;
     regbus.restart = 1'b0;
+    regbus.update_stop = 1'b0;
     regbus.tap_write = slot == write_slot;
     regbus.tap_index = TAP_INDEX_W'(write_index);
     regbus.tap_data = TAP_DATA_W'(write_data);
