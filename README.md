@@ -336,7 +336,6 @@ of design work, and the best figure is given.
 | Wrong decisions after lock (`t1l/target_startup_slave_10m_0_1v0_s1`, `t1l/target_startup_master_200m_0_2v4_s2`, `_1000m_0_1v0_s1`, `_800m_0_1v0_s3`, `t1l/slave_1000m_m100_1v0`) | The MSE criterion of lock passes while 2 to 11,194 of the 16,384 decisions after lock are wrong (2 of 100,000 for SLAVE at -100 ppm). On the SLAVE 10 m run and the MASTER 200 m and 800 m runs the preset class is chosen from a line-level window that started before the far end and reads several dB low, so the class is one or two too high. On 10 m the timing bias of that class then settles the phase past the half-symbol point, and every decision belongs to the next symbol. The two-error runs on 1,000 m sit within 1.3 dB of the reference receiver and are noise events at the bound. |
 | Echo cost at 2.4 Vpp (`t1l/target_echo_slave_1000m_0_2v4`, `t1l/target_echo_master_1000m_0_2v4`) | 1.30 dB and 1.00 dB against the target of 0.5 dB. The run without the echo is itself 2.7 to 3.1 dB over the bound, because of the MSE floor in the first row, so it is no clean reference. |
 | MASTER phase write of 16 codes in TRACK on 1,000 m (`t1l/t3_master_phase_write_1000m_1v0`, `_2v4`) | After the walk the MSE is 2.1 dB (1.0 Vpp) and 5.9 dB (2.4 Vpp) worse than before it, against 1 dB plus the change of the bound, and the 1.0 Vpp run makes 7 wrong decisions in the 50,240 checked. |
-| Freeze or restart in the same cycle as an echo canceller update (`t1l/plan_meet_freeze_update`, `t1l/plan_meet_restart_update`) | The specification drops an update that meets a freeze, a restart or an echo clear. When `CTRL.FREEZE` or `CTRL.RESTART` is written with its access phase in the cycle in which a group of echo taps lands, 4 to 6 taps of that group still move by 1 LSB. Later groups are dropped as specified. |
 | Checkers right after a reset | In the simulator, a planted assertion failure written with `disable iff (!rst_n)` fired on only 4 of 8 transfers completed in the first cycle after reset, so the checkers that use that form can miss a failure there. The port checker puts `rst_n` in each antecedent instead. The other checkers were not changed, and Verilator was not checked for this. |
 | Lock before `rx_ready` | The specification does not say whether `lock` implies `rx_ready`, and a bound checker asserts that it does. With `LOCK_DWELL` set below `READY_DWELL` a MASTER link on 100 m locks 527 cycles before `rx_ready` and the assertion fires. With the reset values `rx_ready` always comes first. |
 | Back-off in a retrain | A retrain stays in TRAIN and runs the echo canceller's direct gear beside the training. If the local transmitter starts for the first time on a link during such a retrain, the gain back-off waits until the link next enters ECHO, and until then the AGC's clip steps keep the echo in range. No test covers this. |
