@@ -318,7 +318,7 @@ also in the known issues below. The two simulators give the same figures.
 | MASTER TRACK within 150,000 symbols of the far-end signal after at most 30,000 symbols of ECHO, 1 m to 1,000 m, three seeds | every one of the 24 runs reaches TRACK within 82,829 symbols of the far end after at most 24,576 symbols of ECHO, four of them after a preset retry that moves the phase half a symbol. 20 runs then decide every one of the 16,384 symbols after lock right. Missed on 4 runs, which make 2 to 488 wrong decisions after lock (200 m, 800 m and twice 1,000 m) | `make test`: `t1l/target_startup_master_*` |
 | Coefficient updates on at most one symbol in 16 in TRACK | 4,095 of 65,535 symbols carry an update of any coefficient (EC, FFE, DFE, both tails, level), one in 16.0, the closest two 16 symbols apart, on all four runs (1 m and 1,000 m, both roles). The MASTER 1,000 m run at 1.0 Vpp fails its own check of the decisions in the window, with 36 wrong | `make test`: `t1l/target_power_*` |
 | Constant latency L | 48 cycles on every checked decision of every test, in every state, role and gear | `make test`: scoreboard of every `t1l` test |
-| 60 MHz at the ASAP7 slow corner | 53,846 cells, 7,016.9 um², worst setup slack +7,708.3 ps (an APB input through the register decode into an echo canceller accumulator), no memory | `make synth-t1l` |
+| 60 MHz at the ASAP7 slow corner | 53,906 cells, 7,016.2 um², worst setup slack +7,864.8 ps (an APB input through the register decode into a DFE tap accumulator), no memory | `make synth-t1l` |
 | 90 % line and branch coverage of the T1L RTL | 99.2 % of lines (1,432 of 1,443) and 98.5 % of branches (796 of 808), with only the packages and interfaces excluded, and 30 of 30 T1L cover points | `make coverage` |
 | 30 planted faults, at most two waived, half in control logic | 30 killed by their tests (15 rows on control logic), none waived. Four rows left the table when their lines were rewritten and were drawn again (see `dv/mutants/mutants.rst`) | `make mutants` |
 | Formal properties | the sequencer is in IDLE in the cycle after a disable, a restart or a frame error (unbounded) and reaches IDLE or TRAIN within its bound after signal loss or an MSE alarm (bounded, 96 cycles), the latency is the same in every state, role and gear (unbounded), and `pi_code` moves by at most one code per frame, reset included (step unbounded, power-up and reset walk bounded to 530 cycles): all proved | `make formal` |
