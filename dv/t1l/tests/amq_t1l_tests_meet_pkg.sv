@@ -73,6 +73,10 @@ package amq_t1l_tests_meet_pkg;
 
   // Restart
   localparam int IDLE_HOLD_SYMBOLS = 4400;
+  localparam int RESTART_SETTLE_SYMBOLS = 1024;
+  localparam int RESTART_HOLD_SYMBOLS = 512;
+  localparam int MEET_REQUEST_TRIALS = 4;
+  localparam int MSE_UNSET = 16'hFFFF;
 
   // MASTER phase
   localparam int MASTER_PHASE_DEFAULT = 64;
@@ -1624,6 +1628,215 @@ package amq_t1l_tests_meet_pkg;
   endtask
 
 
+  // Freeze and restart against the equalizer updates in TRAIN
+  //
+  // A capture has its access phase two cycles before the request, and a second capture
+  // follows the request. Coefficients that land between the two may move, and those that
+  // land in the request's own cycle must keep their value: the DFE taps, the far-end tail
+  // gain and the level in slot 7, and FFE taps k and k + 8 in slot 7 - k. A restart returns
+  // the level to 0, so the level is compared only against a freeze.
+  task automatic equalizer_meets_request(amq_t1l_env env);
+    corner_watch watch;
+    meet_ports ports;
+    logic [31:0] ctrl;
+    logic [31:0] status;
+    longint frame;
+    int indices[$];
+    int request_slots[2] = '{SLOT_LAST, SLOT_LAST - 1};
+    int conclusive = 0;
+    bit seen;
+    start_slave(env, "100m", LEVEL_2V4, 0.0, 0, watch);
+    ports = start_ports(env);
+    env.write_ok(REG_LOCK_DWELL, DWELL_MAX);
+    fast_steps(env, 0);
+    wait_polled(env, watch, ST_TRAIN, AGC_WAIT_SYMBOLS, seen);
+    if (!seen) begin
+      env.error("no TRAIN");
+      return;
+    end
+    watch.paused = 1;
+    env.read_ok(REG_CTRL, ctrl);
+    equalizer_indices(indices);
+
+    for (int trial = 0; trial < 2 * MEET_REQUEST_TRIALS; trial++) begin
+      bit by_restart = trial % 2 == 1;
+      int slot = request_slots[(trial/2)%2];
+      string request = by_restart ? "restart" : "freeze";
+      int first[$];
+      int second[$];
+      int between = 0;
+      int same = 0;
+      longint request_cycle;
+
+      // Back in TRAIN with every update running
+      poll_state(env, ports, ST_TRAIN, STATE_WAIT_FRAMES, frame, status);
+      if (frame < 0) begin
+        env.error($sformatf("state %0d, no TRAIN for trial %0d", status[2:0], trial));
+        return;
+      end
+      env.wait_symbols(TRAIN_SETTLE_FRAMES);
+
+      // Capture, the request two cycles later, and a second capture
+      request_cycle = ports.frame_after(6) + longint'(slot);
+      capture_at(env, request_cycle - 2);
+      placed_write(env, request_cycle - 1, REG_CTRL,
+                   ctrl | (by_restart ? CTRL_RESTART : CTRL_FREEZE));
+      read_shadow(env, indices, first);
+      env.write_ok(REG_SHADOW_CTRL, 32'h1);
+      read_shadow(env, indices, second);
+      if (!by_restart) env.write_ok(REG_CTRL, ctrl);
+
+      // Compare by landing slot
+      foreach (indices[k]) begin
+        int landing = update_slot(indices[k]);
+        if (by_restart && indices[k] == TAP_LEVEL) continue;
+        if (second[k] == first[k]) continue;
+        if (landing == slot - 1 || landing == slot - 2) between++;
+        else if (landing == slot) begin
+          same++;
+          env.error($sformatf(
+                    "%s in slot %0d: %s moved from %0d to %0d, its update lands in that cycle",
+                    request,
+                    slot,
+                    tap_name(
+                        indices[k]
+                    ),
+                    first[k],
+                    second[k]
+                    ));
+        end else
+          env.error($sformatf(
+                    "%s in slot %0d: %s moved, it lands in slot %0d",
+                    request,
+                    slot,
+                    tap_name(
+                        indices[k]
+                    ),
+                    landing
+                    ));
+      end
+      env.note($sformatf(
+               "%s in slot %0d: %0d coefficients moved before the request, %0d in its cycle",
+               request,
+               slot,
+               between,
+               same
+               ));
+      if (between != 0) conclusive++;
+    end
+    if (conclusive < MEET_REQUEST_TRIALS)
+      env.error($sformatf("only %0d trials with an update before the request", conclusive));
+  endtask
+
+  // MSE across a restart in each slot of a frame
+  //
+  // From TRACK, a restart returns the sequencer to IDLE, and the MSE must read 0xFFFF from
+  // then until the preset load of the next TRAIN, whichever slot holds the access phase. The
+  // mse port follows the estimator through two registers, so the check starts one frame after
+  // the access phase and ends at the last STATUS read that still shows IDLE or AGC. Slot 7
+  // comes first, once with ENABLE kept and once with it cleared for a while in IDLE.
+  task automatic restart_mse(amq_t1l_env env);
+    corner_watch watch;
+    meet_ports ports;
+    logic [31:0] ctrl;
+    logic [31:0] status;
+    int slots[$] = '{SLOT_LAST, SLOT_LAST, 0, 1, 2, 3, 4, 5, 6};
+    bit ok;
+    start_slave(env, "100m", LEVEL_2V4, 0.0, 0, watch);
+    ports = start_ports(env);
+    bring_up(env, watch, 0, ok);
+    if (!ok) return;
+    watch.paused = 1;
+    env.wait_symbols(1);
+    env.read_ok(REG_CTRL, ctrl);
+
+    foreach (slots[k]) begin
+      bit held = k == 1;
+      bit holding = held;
+      logic [31:0] written = held ? ctrl & ~CTRL_ENABLE : ctrl;
+      longint access;
+      longint checked;
+      longint hold_end;
+      int settled;
+      int cycles = 0;
+      int wrong = 0;
+      int wrong_value = -1;
+      longint wrong_cycle = -1;
+      bit seen;
+
+      // Settle in TRACK
+      if (k > 0) begin
+        wait_lock(env, longint'(TRACK_TARGET) * FRAME_CYCLES, seen);
+        if (!seen) begin
+          env.error($sformatf("no lock within %0d symbols after the restart", TRACK_TARGET));
+          return;
+        end
+      end
+      env.wait_symbols(RESTART_SETTLE_SYMBOLS);
+      env.read_ok(REG_STATUS, status);
+      if (status[2:0] != ST_TRACK) begin
+        env.error($sformatf("state %0d before the restart in slot %0d", status[2:0], slots[k]));
+        return;
+      end
+
+      // Restart with its access phase in the slot
+      placed_write(env, ports.frame_after(4) + slots[k] - 1, REG_CTRL, written | CTRL_RESTART);
+      access  = env.apb.access_cycle;
+      settled = ports.mse(access);
+      if (settled < 0 || settled >= MSE_UNSET)
+        env.error($sformatf("MSE 0x%04h in the access cycle, no estimate to restart", settled));
+      checked  = access + FRAME_CYCLES - 1;
+      hold_end = access + longint'(RESTART_HOLD_SYMBOLS) * FRAME_CYCLES;
+
+      // Poll STATUS once per frame and check every cycle up to a read in IDLE or AGC
+      for (int frame = 0; frame < STATE_WAIT_FRAMES; frame++) begin
+        longint setup = ports.frame_after(2) + 2;
+        if (holding && setup > hold_end) begin
+          env.write_ok(REG_CTRL, ctrl);
+          holding = 0;
+          continue;
+        end
+        placed_read(env, setup, REG_STATUS, status);
+        if (status[2:0] != ST_IDLE && status[2:0] != ST_AGC) break;
+        if (holding && status[2:0] != ST_IDLE)
+          env.error($sformatf("state %0d with CTRL.ENABLE cleared by the restart", status[2:0]));
+        for (longint cycle = checked + 1; cycle <= setup; cycle++) begin
+          int value = ports.mse(cycle);
+          cycles++;
+          if (value != MSE_UNSET) begin
+            if (wrong == 0) begin
+              wrong_cycle = cycle;
+              wrong_value = value;
+            end
+            wrong++;
+          end
+        end
+        checked = setup;
+      end
+      if (status[2:0] != ST_TRAIN) begin
+        env.error($sformatf(
+                  "state %0d after the restart in slot %0d, no TRAIN", status[2:0], slots[k]));
+        return;
+      end
+      env.note($sformatf(
+               "restart in slot %0d%s: MSE 0x%04h before, %0d cycles of IDLE and AGC checked, %0d not 0xFFFF",
+               slots[k],
+               held ? " with ENABLE cleared" : "",
+               settled,
+               cycles,
+               wrong
+               ));
+      if (cycles < FRAME_CYCLES) env.error($sformatf("only %0d cycles checked", cycles));
+      if (wrong != 0)
+        env.error($sformatf(
+                  "restart in slot %0d: MSE 0x%04h from %0d cycles after the access phase, 0xFFFF until the preset load",
+                  slots[k],
+                  wrong_value,
+                  wrong_cycle - access
+                  ));
+    end
+  endtask
+
   task automatic run_test(string name, amq_t1l_env env, output bit found);
     found = 1;
     case (name)
@@ -1636,6 +1849,8 @@ package amq_t1l_tests_meet_pkg;
       "meet_master_phase_dwell": master_phase_dwell(env);
       "meet_master_phase_wrap": master_phase_wrap(env);
       "meet_tap_write_states": tap_write_states(env);
+      "meet_restart_mse": restart_mse(env);
+      "meet_equalizer_request": equalizer_meets_request(env);
       default: found = 0;
     endcase
   endtask
