@@ -19,6 +19,7 @@ package amq_t1l_tests_meet_pkg;
   import amq_t1l_tests_corner_pkg::start_slave;
   import amq_t1l_tests_corner_pkg::bring_up;
   import amq_t1l_tests_corner_pkg::wait_polled;
+  import amq_t1l_tests_corner_pkg::symbol_cycles;
 
   // Cycles of port history kept
   localparam int RING = 1 << 16;
@@ -73,6 +74,11 @@ package amq_t1l_tests_meet_pkg;
 
   // Restart
   localparam int IDLE_HOLD_SYMBOLS = 4400;
+  localparam int RESTART_IDLE_SYMBOLS = 256;
+  localparam int RESTART_READS = 8;
+  localparam int RESTART_TRACK_SYMBOLS = 512;
+  localparam logic [15:0] MSE_RESTART = 16'hFFFF;
+  localparam int DEPARTURES_LISTED = 4;
 
   // MASTER phase
   localparam int MASTER_PHASE_DEFAULT = 64;
@@ -1624,6 +1630,210 @@ package amq_t1l_tests_meet_pkg;
   endtask
 
 
+  // Cycles in which the mse port differs from 0xFFFF, from a given cycle on
+  class mse_hold;
+    amq_t1l_env env;
+    longint from;
+    longint cycles[$];
+    int values[$];
+
+    function new(amq_t1l_env test_env, longint first);
+      env  = test_env;
+      from = first;
+    endfunction
+
+    function void start();
+      fork
+        run();
+      join_none
+    endfunction
+
+    local task run();
+      forever begin
+        @(negedge env.dut.clk);
+        if (env.cycle() < from) continue;
+        if ($isunknown(env.dut.mse) || env.dut.mse !== MSE_RESTART) begin
+          cycles.push_back(env.cycle());
+          values.push_back($isunknown(env.dut.mse) ? -1 : int'(env.dut.mse));
+        end
+      end
+    endtask
+
+    // First cycle at 0xFFFF
+    function longint first_restart();
+      longint cycle = from;
+      foreach (cycles[k]) begin
+        if (cycles[k] != cycle) break;
+        cycle++;
+      end
+      return cycle;
+    endfunction
+
+    // Departures between two cycles, listed by cycles after the access phase and value
+    function int departures(longint start, longint stop, output string listing);
+      int count = 0;
+      listing = "";
+      foreach (cycles[k]) begin
+        if (cycles[k] <= start || cycles[k] >= stop) continue;
+        if (count < DEPARTURES_LISTED)
+          listing = {listing, $sformatf(" +%0d:0x%04h", cycles[k] - from + 1, values[k])};
+        count++;
+      end
+      return count;
+    endfunction
+  endclass
+
+  // One restart from TRACK with its access phase in a given slot
+  //
+  // The level is 0 from every return to IDLE until the next preset load, so the MSE, which
+  // is e^2 over A^2, must read 0xFFFF on the port and in the register for the whole of IDLE
+  // and AGC. An MSE update in flight when the restart lands must be dropped. The cycle of
+  // the re-initialization is not tied to the cycle in which STATUS shows IDLE, so the port
+  // may keep its old value for a few cycles, but it must reach 0xFFFF within the frame that
+  // follows the access phase and then stay there.
+  task automatic restart_in_slot(amq_t1l_env env, meet_ports ports, logic [31:0] ctrl, int slot,
+                                 bit enable, output bit failed);
+    string trial = $sformatf("restart in slot %0d, ENABLE %0b", slot, enable);
+    logic [31:0] written = enable ? ctrl : ctrl & ~CTRL_ENABLE;
+    logic [31:0] status;
+    logic [31:0] data;
+    longint setup = ports.frame_after(4) + longint'(slot) - 1;
+    longint access = setup + 1;
+    longint train = -1;
+    longint restart;
+    string listing;
+    int bad_reads = 0;
+    int departures;
+    bit agc_seen = 0;
+    mse_hold hold;
+    failed = 0;
+
+    // Restart in the slot, then read STATUS and MSE back to back
+    hold   = new(env, access + 1);
+    hold.start();
+    placed_write(env, setup, REG_CTRL, written | CTRL_RESTART);
+    if (int'(access - ports.slot0_from(access - SLOT_LAST)) != slot)
+      env.error($sformatf("%s: access phase in cycle %0d is not in slot %0d", trial, access, slot));
+    placed_read(env, access + 1, REG_STATUS, status);
+    if (status[2:0] != ST_IDLE)
+      env.error($sformatf("%s: state %0d in the cycle after the access phase", trial, status[2:0]));
+    for (int k = 0; k < RESTART_READS; k++) begin
+      env.read_ok(REG_MSE, data);
+      if (env.apb.setup_cycle > access + FRAME_CYCLES && data[15:0] !== MSE_RESTART) bad_reads++;
+    end
+
+    // Hold IDLE with the link disabled, then enable it
+    if (!enable) begin
+      for (int k = 0; k < RESTART_IDLE_SYMBOLS / STATE_POLL; k++) begin
+        env.wait_symbols(STATE_POLL);
+        env.read_ok(REG_STATUS, status);
+        if (status[2:0] != ST_IDLE)
+          env.error($sformatf("%s: state %0d, IDLE expected", trial, status[2:0]));
+        env.read_ok(REG_MSE, data);
+        if (data[15:0] !== MSE_RESTART) bad_reads++;
+      end
+      env.write_ok(REG_CTRL, ctrl);
+    end
+
+    // Poll STATUS in slot 2 and MSE in slot 4 of every frame until TRAIN
+    for (int k = 0; k < STATE_WAIT_FRAMES; k++) begin
+      longint frame = ports.frame_after(2);
+      placed_read(env, frame + 2, REG_STATUS, status);
+      if (status[2:0] == ST_TRAIN) begin
+        train = frame;
+        break;
+      end
+      if (status[2:0] == ST_AGC) agc_seen = 1;
+      placed_read(env, frame + 4, REG_MSE, data);
+      if (data[15:0] !== MSE_RESTART) bad_reads++;
+    end
+    if (train < 0) begin
+      env.error($sformatf("%s: state %0d, no TRAIN", trial, status[2:0]));
+      failed = 1;
+      return;
+    end
+    if (!agc_seen) env.error($sformatf("%s: TRAIN without AGC", trial));
+
+    // Compare the port from the re-initialization to the preset load
+    restart = hold.first_restart();
+    departures = hold.departures(restart, train, listing);
+    env.note($sformatf(
+             "%s: mse port at 0xFFFF %0d cycles after the access phase, TRAIN after %0d, port off 0xFFFF in %0d cycles between, MSE register in %0d reads",
+             trial,
+             restart - access,
+             train - access,
+             departures,
+             bad_reads
+             ));
+    if (restart > access + FRAME_CYCLES) begin
+      env.error($sformatf(
+                "%s: mse port not at 0xFFFF until %0d cycles after the access phase",
+                trial,
+                restart - access
+                ));
+      failed = 1;
+    end
+    if (departures != 0) begin
+      env.error($sformatf(
+                "%s: mse port left 0xFFFF before the preset load in %0d cycles (cycles after the access phase and value:%s)",
+                trial,
+                departures,
+                listing
+                ));
+      failed = 1;
+    end
+    if (bad_reads != 0) begin
+      env.error($sformatf(
+                "%s: MSE register off 0xFFFF in %0d reads in IDLE and AGC", trial, bad_reads));
+      failed = 1;
+    end
+  endtask
+
+  // Restart in every slot of a frame, the MSE held at 0xFFFF until the preset load
+  task automatic restart_slot7_mse(amq_t1l_env env);
+    corner_watch watch;
+    meet_ports ports;
+    logic [31:0] ctrl;
+    int slots[$] = '{7, 7, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6};
+    bit enables[$] = '{0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1, 0, 1};
+    string failing = "";
+    bit seen;
+    bit ok;
+    start_slave(env, "100m", LEVEL_2V4, 0.0, 0, watch);
+    ports = start_ports(env);
+    bring_up(env, watch, 0, ok);
+    if (!ok) return;
+    watch.paused = 1;
+    env.wait_symbols(1);
+    env.read_ok(REG_CTRL, ctrl);
+
+    foreach (slots[k]) begin
+      bit failed;
+
+      // Restart from TRACK with the MSE updating
+      env.wait_symbols(RESTART_TRACK_SYMBOLS);
+      if (env.dut.lock !== 1'b1) begin
+        env.error($sformatf("no lock before the restart in slot %0d", slots[k]));
+        return;
+      end
+      restart_in_slot(env, ports, ctrl, slots[k], enables[k], failed);
+      if (failed) failing = {failing, $sformatf(" %0d/%0b", slots[k], enables[k])};
+
+      // Lock again for the next trial
+      wait_lock(env, symbol_cycles(TRACK_TARGET), seen);
+      if (!seen) begin
+        env.error($sformatf(
+                  "no lock within %0d symbols after the restart in slot %0d", TRACK_TARGET, slots[k]
+                  ));
+        return;
+      end
+    end
+    env.note(
+        $sformatf(
+        "restarts that left the MSE off 0xFFFF (slot/ENABLE):%s", failing == "" ? " none" : failing
+        ));
+  endtask
+
   task automatic run_test(string name, amq_t1l_env env, output bit found);
     found = 1;
     case (name)
@@ -1636,6 +1846,7 @@ package amq_t1l_tests_meet_pkg;
       "meet_master_phase_dwell": master_phase_dwell(env);
       "meet_master_phase_wrap": master_phase_wrap(env);
       "meet_tap_write_states": tap_write_states(env);
+      "meet_restart_slot7_mse": restart_slot7_mse(env);
       default: found = 0;
     endcase
   endtask
