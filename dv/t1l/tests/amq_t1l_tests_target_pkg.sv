@@ -40,9 +40,17 @@ package amq_t1l_tests_target_pkg;
   // steps of 2^-12. In the window the squared error has a relative spread of about 1.4 per
   // symbol, so its mean over 65,536 symbols is good to about 0.03 dB, well inside the 1 dB
   // and 0.5 dB margins, and the two halves of the window show any drift left.
+  //
+  // Tests run with +CONVERGED take instead the mean over the second half of 524,288 symbols
+  // in TRACK, and fail unless the mean over the second half of 262,144 symbols lies within
+  // 0.2 dB of it, so that a doubling of the time in TRACK no longer moves the figure. The
+  // slowest loops wander by up to 0.3 dB between windows of 65,536 symbols, which is why
+  // these windows are longer.
   localparam int LOCK_CHECK_SYMBOLS = 16_384;
   localparam int SETTLE_SYMBOLS = 131_072;
   localparam int MSE_WINDOW_SYMBOLS = 65_536;
+  localparam int CONVERGED_SYMBOLS = 524_288;
+  localparam real CONVERGED_CHANGE_DB = 0.2;
   localparam int SER_SYMBOLS = 2_000_000;
   localparam int POWER_SETTLE_SYMBOLS = 32_768;
   localparam int POWER_WINDOW_SYMBOLS = 65_536;
@@ -196,6 +204,7 @@ package amq_t1l_tests_target_pkg;
     string length;
     real ppm;
     real level_v;
+    bit converged;
   } target_case_t;
 
   // Startup figures in symbols, -1 where the event did not come
@@ -218,6 +227,16 @@ package amq_t1l_tests_target_pkg;
     longint errors;
     bit lock_held;
   } window_result_t;
+
+  // MSE port of a link in TRACK, with the two parts of its window or the two windows
+  typedef struct {
+    real mse_db;
+    real first_db;
+    real second_db;
+    real model_db;
+    real mean_phase;
+    longint errors;
+  } mse_result_t;
 
   task automatic run_test(string name, amq_t1l_env env, output bit found);
     target_case_t c;
@@ -270,6 +289,7 @@ package amq_t1l_tests_target_pkg;
       default: return 0;
     endcase
     if (c.role == PLANT_MASTER && c.ppm != 0.0) return 0;
+    c.converged = $test$plusargs("CONVERGED");
     return 1;
   endfunction
 
@@ -446,6 +466,53 @@ package amq_t1l_tests_target_pkg;
     if (monitor.lock_falls != falls) env.error("lock fell while settling");
   endtask
 
+  // Stay in TRACK and measure the MSE port in the way the test asks for
+  task automatic measure_mse(amq_t1l_env env, target_case_t c, amq_t1l_monitor monitor,
+                             output mse_result_t result);
+    window_result_t window;
+    if (c.converged) begin
+      converge(env, monitor, result);
+      return;
+    end
+    settle(env, monitor, SETTLE_SYMBOLS);
+    measure_window(env, monitor, MSE_WINDOW_SYMBOLS, window);
+    result.mse_db = window.mse_db;
+    result.first_db = window.first_db;
+    result.second_db = window.second_db;
+    result.model_db = window.model_db;
+    result.mean_phase = window.mean_phase;
+    result.errors = window.errors;
+  endtask
+
+  // Stay in TRACK and measure the converged MSE, failing if it still moves
+  task automatic converge(amq_t1l_env env, amq_t1l_monitor monitor, output mse_result_t result);
+    window_result_t earlier;
+    window_result_t later;
+    settle(env, monitor, CONVERGED_SYMBOLS / 4);
+    env.note($sformatf(
+             "MSE over TRACK symbols %0d to %0d", CONVERGED_SYMBOLS / 4, CONVERGED_SYMBOLS / 2));
+    measure_window(env, monitor, CONVERGED_SYMBOLS / 4, earlier);
+    env.note($sformatf("MSE over TRACK symbols %0d to %0d", CONVERGED_SYMBOLS / 2, CONVERGED_SYMBOLS
+             ));
+    measure_window(env, monitor, CONVERGED_SYMBOLS / 2, later);
+    result.mse_db = later.mse_db;
+    result.first_db = earlier.mse_db;
+    result.second_db = later.mse_db;
+    result.model_db = later.model_db;
+    result.mean_phase = later.mean_phase;
+    result.errors = earlier.errors + later.errors;
+    if (later.mse_db - earlier.mse_db > CONVERGED_CHANGE_DB ||
+        earlier.mse_db - later.mse_db > CONVERGED_CHANGE_DB)
+      env.error($sformatf(
+                "MSE %.2f dB over the second half of %0d symbols in TRACK and %.2f dB over the second half of %0d, more than %.1f dB apart, so it has not converged",
+                later.mse_db,
+                CONVERGED_SYMBOLS,
+                earlier.mse_db,
+                CONVERGED_SYMBOLS / 2,
+                CONVERGED_CHANGE_DB
+                ));
+  endtask
+
   // Bound at the sampling phase the target names
   function automatic real bound_for(amq_t1l_env env, target_case_t c, amq_t1l_bound bound,
                                     output int phase);
@@ -495,7 +562,7 @@ package amq_t1l_tests_target_pkg;
     amq_t1l_monitor monitor;
     amq_t1l_bound bound;
     link_result_t link;
-    window_result_t window;
+    mse_result_t result;
     real bound_db;
     int phase;
     build_line(env, c);
@@ -504,27 +571,26 @@ package amq_t1l_tests_target_pkg;
     env.note($sformatf("converged MSE, %s", describe(c)));
     start_link(env, c, monitor, link);
     if (!check_link(env, c, link)) return;
-    settle(env, monitor, SETTLE_SYMBOLS);
-    measure_window(env, monitor, MSE_WINDOW_SYMBOLS, window);
+    measure_mse(env, c, monitor, result);
     bound_db = bound_for(env, c, bound, phase);
     env.note($sformatf(
-             "figures: MSE %.2f dB (halves %.2f and %.2f dB), bound %.2f dB at phase %0d, excess %.2f dB, reference model %.2f dB, mean phase %.1f, %0d errors",
-             window.mse_db,
-             window.first_db,
-             window.second_db,
+             "figures: MSE %.2f dB (parts %.2f and %.2f dB), bound %.2f dB at phase %0d, excess %.2f dB, reference model %.2f dB, mean phase %.1f, %0d errors",
+             result.mse_db,
+             result.first_db,
+             result.second_db,
              bound_db,
              phase,
-             window.mse_db - bound_db,
-             window.model_db,
-             window.mean_phase,
-             window.errors
+             result.mse_db - bound_db,
+             result.model_db,
+             result.mean_phase,
+             result.errors
              ));
     if (!bound.loaded) env.error("no bound to compare with");
-    if (window.mse_db > bound_db + BOUND_MARGIN_DB || window.second_db > bound_db + BOUND_MARGIN_DB)
+    if (result.mse_db > bound_db + BOUND_MARGIN_DB || result.second_db > bound_db + BOUND_MARGIN_DB)
       env.error($sformatf(
-                "converged MSE %.2f dB (second half %.2f dB) is more than %.1f dB over the bound %.2f dB",
-                window.mse_db,
-                window.second_db,
+                "converged MSE %.2f dB (second part %.2f dB) is more than %.1f dB over the bound %.2f dB",
+                result.mse_db,
+                result.second_db,
                 BOUND_MARGIN_DB,
                 bound_db
                 ));
@@ -537,8 +603,8 @@ package amq_t1l_tests_target_pkg;
   task automatic echo_cost(amq_t1l_env env, target_case_t c);
     amq_t1l_monitor monitor;
     link_result_t link;
-    window_result_t quiet;
-    window_result_t loud;
+    mse_result_t quiet;
+    mse_result_t loud;
     amq_t1l_plant plant;
     amq_t1l_bound bound;
     real bound_db;
@@ -557,11 +623,10 @@ package amq_t1l_tests_target_pkg;
     env.note("link without the echo");
     start_link(env, c, monitor, link);
     if (!check_link(env, c, link)) return;
-    settle(env, monitor, SETTLE_SYMBOLS);
-    measure_window(env, monitor, MSE_WINDOW_SYMBOLS, quiet);
+    measure_mse(env, c, monitor, quiet);
     bound_db = bound_for(env, c, bound, phase);
     env.note($sformatf(
-             "MSE without the echo %.2f dB (halves %.2f and %.2f dB), bound %.2f dB at phase %0d",
+             "MSE without the echo %.2f dB (parts %.2f and %.2f dB), bound %.2f dB at phase %0d",
              quiet.mse_db,
              quiet.first_db,
              quiet.second_db,
@@ -574,14 +639,14 @@ package amq_t1l_tests_target_pkg;
     plant.echo.gain = gain;
     start_link(env, c, monitor, link);
     if (!check_link(env, c, link)) return;
-    settle(env, monitor, SETTLE_SYMBOLS);
-    measure_window(env, monitor, MSE_WINDOW_SYMBOLS, loud);
+    measure_mse(env, c, monitor, loud);
 
     env.note($sformatf(
-             "figures: MSE %.2f dB with the echo, %.2f dB without, cost %.2f dB (halves with the echo %.2f and %.2f dB)",
+             "figures: MSE %.2f dB with the echo, %.2f dB without, cost %.2f dB, excess without the echo %.2f dB (parts with the echo %.2f and %.2f dB)",
              loud.mse_db,
              quiet.mse_db,
              loud.mse_db - quiet.mse_db,
+             quiet.mse_db - bound_db,
              loud.first_db,
              loud.second_db
              ));
