@@ -22,6 +22,7 @@ dv/tests/amq_tests_startup_pkg.sv
 dv/tests/amq_tests_loops_pkg.sv
 dv/tests/amq_tests_tone_pkg.sv
 dv/tests/amq_tests_tone_corner_pkg.sv
+dv/tests/amq_tests_tone_track_pkg.sv
 dv/tests/amq_tests_power_pkg.sv
 dv/tests/amq_tests_mutant_pkg.sv
 dv/tests/amq_tests_pkg.sv

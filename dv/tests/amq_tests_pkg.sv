@@ -66,6 +66,7 @@ package amq_tests_pkg;
     bit found;
     amq_tests_startup_pkg::run(name, env, found);
     if (!found) amq_tests_loops_pkg::run(name, env, found);
+    if (!found) amq_tests_tone_track_pkg::run(name, env, found);
     if (!found) amq_tests_tone_corner_pkg::run(name, env, found);
     if (!found) amq_tests_tone_pkg::run(name, env, found);
     if (!found) amq_tests_power_pkg::run(name, env, found);

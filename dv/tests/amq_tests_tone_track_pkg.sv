@@ -1,0 +1,285 @@
+// Amlune-EQ tone tests keyed in TRACK
+
+// Waive the file name check: the classes live in the package that names this file
+// verilator lint_off DECLFILENAME
+
+// Waive the unused check in this file: tests read whole register words for a field or two
+// verilator lint_off UNUSEDSIGNAL
+
+package amq_tests_tone_track_pkg;
+
+  import amq_pkg::*;
+  import amq_plant_pkg::*;
+  import amq_env_pkg::*;
+  import amq_model_pkg::*;
+  import amq_test_lib_pkg::*;
+  import amq_tests_tone_pkg::*;
+  import amq_tests_tone_corner_pkg::*;
+
+  // Symbols from the entry into TRACK to the keying
+  localparam int TRACK_DWELL = 11_000;
+
+  class tone_track_bench extends tone_corner_bench;
+    real level;
+
+    // Unwrapped sampling phase against the far-end pulse peak, in symbols
+    bit phase_on;
+    longint phase_offset;
+    real phase_sum;
+    longint phase_count;
+    real phase_low;
+    real phase_high;
+    real phase_before;
+
+    function new(amq_env test_env);
+      super.new(test_env);
+      phase_on = 0;
+      phase_offset = 0;
+      phase_count = 0;
+    endfunction
+
+    // Follow the sampling phase every cycle
+    task follow_phase();
+      forever begin
+        longint cycle;
+        real position;
+        real phase;
+        @(posedge env.dut.clk);
+        cycle = env.cycle() - 1;
+        if (!phase_on || cycle < 1) continue;
+        position = env.plant.truth_phase(cycle) / real'(PI_CODES);
+        phase = real'(env.plant.truth_index(cycle) - cycle - phase_offset) + position - 0.5;
+        phase_sum += phase;
+        phase_count++;
+        if (phase < phase_low) phase_low = phase;
+        if (phase > phase_high) phase_high = phase;
+      end
+    endtask
+
+    function void start_phase();
+      longint cycle = env.cycle() - 1;
+      phase_offset = env.plant.truth_index(cycle) - cycle;
+      phase_on = 1;
+      clear_phase();
+    endfunction
+
+    function void clear_phase();
+      phase_sum = 0.0;
+      phase_count = 0;
+      phase_low = 1.0e9;
+      phase_high = -1.0e9;
+    endfunction
+
+    function real mean_phase();
+      return (phase_count > 0) ? phase_sum / real'(phase_count) : 0.0;
+    endfunction
+
+    // Reach TRACK and wait TRACK_DWELL symbols with the interrupts polled
+    task start_settled(string cable_length, real offset_ppm, output bit ready);
+      logic [31:0] data;
+      ready = prepare(cable_length, offset_ppm);
+      if (!ready) return;
+      fork
+        follow_phase();
+      join_none
+      link_up();
+      ready = (track_cycle >= 0);
+      if (!ready) return;
+      wait_polled(TRACK_DWELL - WINDOW);
+      start_phase();
+      wait_polled(WINDOW);
+      phase_before = mean_phase();
+      refresh_coefficients();
+      read_ok(env, REG_LEVEL, data);
+      level = real'(data[LEVEL_W-1:0]) / (2.0 ** LEVEL_FRAC);
+      env.note($sformatf(
+               "%0d symbols in TRACK: level %.4f, MSE port %.2f dB, sampling phase %.3f symbol from the pulse peak",
+               env.cycle() - track_cycle,
+               level,
+               mse_port_db(
+                   real'(env.dut.mse)
+               ),
+               phase_before
+               ));
+    endtask
+
+    // Line amplitude of a tone that reaches the slicer at a given amplitude, through the
+    // transformer, the gain held since TRACK and the FFE taps read back
+    function real line_for_slicer(real at_slicer, real hz);
+      real re = 0.0;
+      real im = 0.0;
+      real omega = TWO_PI * hz / (SYMBOL_HZ * (1.0 + ppm * 1.0e-6));
+      real corner = env.plant.magnetics.corner_hz();
+      real magnetics = hz / $sqrt(hz * hz + corner * corner);
+      for (int j = 0; j < FFE_TAPS; j++) begin
+        re += meter.coef[j] * $cos(omega * real'(j));
+        im -= meter.coef[j] * $sin(omega * real'(j));
+      end
+      return at_slicer / ($sqrt(re * re + im * im) * meter.gain_ref * magnetics);
+    endfunction
+
+    // Key a tone at half the level at the slicer, 6 dB under the signal
+    function tone key_half_level(real hz, real drift);
+      real line = line_for_slicer(level / 2.0, hz);
+      env.note($sformatf(
+               "tone at %.3f MHz sized to %.4f at the slicer (%.1f dBFS)",
+               hz / 1.0e6,
+               level / 2.0,
+               to_db(
+                   level * level / 8.0
+               )
+               ));
+      return key(line, hz, drift);
+    endfunction
+
+    // Sequencer and scan state, for the window notes
+    task note_status();
+      logic [31:0] status;
+      logic [31:0] tones;
+      read_ok(env, REG_STATUS, status);
+      read_ok(env, REG_TONE_STATUS, tones);
+      env.note($sformatf(
+               "STATUS 0x%04h (RUN_FLAG %0b), TONE_STATUS 0x%05h (ACQ_BUSY %0b), MSE port %.2f dB, %0d decision errors in the count%s",
+               status[15:0],
+               status[STATUS_RUN_FLAG],
+               tones[16:0],
+               tones[16],
+               mse_port_db(
+                   real'(env.dut.mse)
+               ),
+               meter.decision_errors,
+               phase_on ? $sformatf(
+                   ", sampling phase %.3f symbol (%.3f to %.3f)",
+                   mean_phase(),
+                   phase_low,
+                   phase_high
+               ) : ""
+               ));
+    endtask
+
+    // Close a window with the sequencer state and the sampling phase
+    task close_window();
+      note_status();
+      clear_phase();
+    endtask
+
+    // Measure to the deadline with the state of every window, then check every tone
+    task watched_deadline();
+      real first_db[MAX_TONES];
+      foreach (first_db[k]) first_db[k] = -1.0;
+      meter.start_decisions();
+      while (env.cycle() - onset < longint'(TARGET_SYMBOLS) - longint'(WINDOW)) begin
+        measure();
+        close_window();
+        foreach (meter.tracks[k]) begin
+          if (first_db[k] < 0.0 && meter.suppression(k) >= SUPPRESSION_DB)
+            first_db[k] = real'(env.cycle() - onset);
+        end
+      end
+      measure(int'(longint'(TARGET_SYMBOLS) - (env.cycle() - onset)));
+      close_window();
+      env.note($sformatf(
+               "%0d of %0d decisions wrong in the %0d symbols after keying",
+               meter.decision_errors,
+               meter.checked,
+               TARGET_SYMBOLS
+               ));
+      meter.checking = 0;
+      foreach (meter.tracks[k]) begin
+        expect_suppression(k, SUPPRESSION_DB, $sformatf(
+                           "in the window ending %0d symbols after onset", env.cycle() - onset));
+        env.note($sformatf(
+                 "tone %0d: first window at %.0f dB or more ended %.0f symbols after onset",
+                 k,
+                 SUPPRESSION_DB,
+                 first_db[k]
+                 ));
+      end
+    endtask
+
+    // A locked cell within two bins of every tone
+    function void expect_cells_on_tones();
+      foreach (meter.tracks[k]) begin
+        int which = meter.nearest_cell(meter.tone_word(k, env.cycle() - 1));
+        if (which < 0) begin
+          env.error($sformatf("no cell on tone %0d", k));
+          continue;
+        end
+        env.note($sformatf(
+                 "tone %0d held by cell %0d at %.4f MHz, lock %0b",
+                 k,
+                 which,
+                 word_mhz(
+                     probe_freq[cell_slot(which)]
+                 ),
+                 meter.last_port_lock[which]
+                 ));
+        if (!meter.last_port_lock[which])
+          env.error($sformatf("cell %0d on tone %0d does not report lock", which, k));
+      end
+    endfunction
+
+    // Two windows after the deadline with every decision right
+    task clean_after_watched();
+      meter.start_decisions();
+      measure(WINDOW);
+      close_window();
+      measure(WINDOW);
+      close_window();
+      meter.checking = 0;
+      foreach (meter.tracks[k]) expect_suppression(k, SUPPRESSION_DB, "afterwards");
+      expect_clean_decisions("after cancellation");
+    endtask
+
+    // One tone below about 2 MHz keyed in TRACK on 10 m at +200 ppm
+    task low_tone(real hz);
+      bit ready;
+      start_settled("10m", 200.0, ready);
+      if (!ready) return;
+      void'(key_half_level(hz, DRIFT_SPEC));
+      watched_deadline();
+      expect_cells_on_tones();
+      expect_link_held();
+      clean_after_watched();
+      expect_link_held();
+    endtask
+
+    // Name of a low-tone case: tone_track_low_<kHz>k
+    function bit low_tone_name(string name, output real hz);
+      string prefix = "tone_track_low_";
+      int khz;
+      if (name.len() <= prefix.len() + 1 || name.substr(0, prefix.len() - 1) != prefix) return 0;
+      if (name[name.len()-1] != "k") return 0;
+      khz = name.substr(prefix.len(), name.len() - 2).atoi();
+      hz = real'(khz) * 1.0e3;
+      return khz > 0;
+    endfunction
+
+    task run_track(string name, output bit found);
+      real hz;
+      found = 1;
+      case (name)
+        default: begin
+          found = low_tone_name(name, hz);
+          if (found) low_tone(hz);
+        end
+      endcase
+    endtask
+  endclass
+
+  // Test names and their runs, with the same _s<seed> rule as the other tone tests
+  task automatic run(string name, amq_env env, output bit found);
+    tone_track_bench bench;
+    logic [31:0] flags;
+    string base = seedless(name);
+    found = (base.len() > 11 && base.substr(0, 10) == "tone_track_");
+    if (!found) return;
+    bench = new(env);
+    bench.run_track(base, found);
+    if (!found) return;
+    if (bench.meter != null) env.note(bench.meter.scan.summary());
+    read_ok(env, REG_SAT_FLAGS, flags);
+    env.note($sformatf("SAT_FLAGS 0x%03h at the end", flags[SAT_W-1:0]));
+  endtask
+
+endpackage
