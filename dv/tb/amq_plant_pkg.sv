@@ -918,6 +918,11 @@ package amq_plant_pkg;
     endfunction
   endclass
 
+  // ADC codes that stand in for the line, for tests that drive the port directly
+  virtual class code_source;
+    pure virtual function int next(longint at_cycle);
+  endclass
+
   // Whole plant, stepped once per receiver cycle
   class amq_plant;
     transmitter tx;
@@ -926,6 +931,7 @@ package amq_plant_pkg;
     noise awgn;
     tone tones[$];
     burst bursts[$];
+    code_source codes;
     pga_adc adc;
     timebase clock;
     truth record;
@@ -1012,6 +1018,7 @@ package amq_plant_pkg;
           awgn.draw();
       tone_v = tone_magnetics.filter(tone_sum, clock.interval_ns, clock.step);
       code = adc.convert(line_v, pga_code);
+      if (codes != null) code = codes.next(cycle);
 
       // Truth symbol and phase
       index = tx.index_at(now - channel.peak_ns() + 0.5 * tx.period(), position);

@@ -57,6 +57,7 @@ package amq_tests_pkg;
       "blw_model": blw_model(env, "10m");
       "blw_model_100m": blw_model(env, "100m");
       "scan_pause_track": scan_pause_track(env);
+      "mse_large_errors": mse_large_errors(env);
       default: found = 0;
     endcase
   endtask
@@ -1131,6 +1132,258 @@ package amq_tests_pkg;
       if (!seen.exists(int'(regs.registers[i].address)))
         env.error($sformatf("%s is missing from the header", regs.registers[i].name));
     env.note($sformatf("%0d header registers compared", matched));
+  endtask
+
+  localparam int LEVEL_MSE_TEST = 256;
+
+  // MLT-3 levels as ADC codes, with some outer symbols at twice their amplitude
+  class mse_pattern extends code_source;
+    amq_rng rng;
+    int outer_code;
+    real large_share;
+    int state;
+
+    function new(longint unsigned seed, int outer, real share);
+      rng = new(seed);
+      outer_code = outer;
+      large_share = share;
+      state = 0;
+    endfunction
+
+    virtual function int next(longint at_cycle);
+      int level;
+      if (rng.uniform() <= 0.5) state = (state + 1) % 4;
+      level = (state == 1) ? 1 : (state == 3) ? -1 : 0;
+      if (level == 0) return 0;
+      return level * outer_code * ((rng.uniform() <= large_share) ? 2 : 1);
+    endfunction
+  endclass
+
+  // Leaky averages of e^2/A^2 beside the MSE port, and their window means
+  //
+  // One average takes the slicer values of the broadcast, the other the values sent, which
+  // the fixed taps pass to the slicer as y = 8c for ADC code c.
+  class mse_reference;
+    localparam int SLICER_GAIN = 8;
+    localparam int SLICER_SLACK = 2;
+
+    amq_env env;
+    int shift;
+    bit on;
+    real slicer_average;
+    real sent_average;
+    real port_sum;
+    real slicer_sum;
+    real sent_sum;
+    longint count;
+    longint used;
+    longint skipped;
+    longint input_faults;
+    longint error_faults;
+    longint level_faults;
+    int worst_input;
+
+    function new(amq_env test_env);
+      env = test_env;
+      on = 0;
+      used = 0;
+      skipped = 0;
+      input_faults = 0;
+      error_faults = 0;
+      level_faults = 0;
+      worst_input = 0;
+    endfunction
+
+    // Start both averages at the port value with a new time constant
+    function void restart(int time_shift);
+      shift = time_shift;
+      slicer_average = real'(env.dut.mse) / (2.0 ** MSE_FRAC);
+      sent_average = slicer_average;
+      clear();
+      on = 1;
+    endfunction
+
+    function void clear();
+      port_sum = 0.0;
+      slicer_sum = 0.0;
+      sent_sum = 0.0;
+      count = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge env.dut.clk);
+        if (on) step(env.cycle() - 1);
+      end
+    endtask
+
+    // Slicer error of an input for a level, by the slicer rule
+    local function int slicer_error(int y, int level);
+      int half = level / 2;
+      int decision = (y > half) ? 1 : (y < -half) ? -1 : 0;
+      return y - level * decision;
+    endfunction
+
+    local function void step(longint cycle);
+      int y = amq_tests_tone_pkg::probe_slicer_in;
+      int level = amq_tests_tone_pkg::probe_level;
+      int sent = SLICER_GAIN * env.plant.sample_code(cycle - longint'(BCAST_LAT));
+      int error;
+      real gain = 2.0 ** (-shift);
+
+      port_sum += real'(env.dut.mse) / (2.0 ** MSE_FRAC);
+      slicer_sum += slicer_average;
+      sent_sum += sent_average;
+      count++;
+      if (!amq_tests_tone_pkg::probe_bcast_valid || amq_tests_tone_pkg::probe_erase ||
+          !amq_tests_tone_pkg::probe_usable) begin
+        skipped++;
+        return;
+      end
+
+      // Inputs of the average against the values sent and the slicer rule
+      if (level != LEVEL_MSE_TEST) level_faults++;
+      if (magnitude(real'(y - sent)) > real'(worst_input)) worst_input = int'(magnitude(real'(y - sent)));
+      if (magnitude(real'(y - sent)) > real'(SLICER_SLACK)) input_faults++;
+      error = slicer_error(y, level);
+      if (error != amq_tests_tone_pkg::probe_error) error_faults++;
+
+      // Average e^2/A^2 of both
+      slicer_average += gain * ((real'(error) / real'(level)) ** 2 - slicer_average);
+      sent_average += gain * ((real'(slicer_error(sent, LEVEL_MSE_TEST)) / real'(LEVEL_MSE_TEST)) ** 2 -
+                              sent_average);
+      used++;
+    endfunction
+  endclass
+
+  // MSE estimate with errors as large as the level, at time constants of 16 to 128 symbols
+  //
+  // Fixed taps (cursor 1.0, every other tap 0) and LEVEL 256 give y = A for an outer code of
+  // 32 with e = 0, and y = 2A for an outer code of 64 with e = A. The port, averaged over 16
+  // time constants, must agree with the leaky average of e^2/A^2 within the tolerance while
+  // its mean lies in the checked range.
+  task automatic mse_large_errors(amq_env env);
+    localparam int OUTER_CODE = 32;
+    localparam real LARGE_SHARE = 0.092;
+    localparam int CURSOR_CODE = 2048;
+    localparam int ERASE_OFF = 8191;
+    localparam int SHIFT_FIRST = 4;
+    localparam int SHIFT_LAST = 7;
+    localparam int WINDOWS = 8;
+    localparam int RANGE_LOW = 64;
+    localparam int unsigned PATTERN_STREAM = 17;
+    localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
+    localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
+    localparam logic [31:0] CTRL_AGC_EN = 32'h0000_0100;
+    localparam logic [31:0] CTRL_OFF = CTRL_ACQ_EN | CTRL_RFI_EN | CTRL_TR_EN | CTRL_AGC_EN;
+    mse_pattern pattern;
+    mse_reference reference = new(env);
+    bit ready;
+    int checked = 0;
+    int failures = 0;
+    real worst = 0.0;
+
+    if (!setup_line(env, "1m", 0.0)) return;
+    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), OUTER_CODE, LARGE_SHARE);
+    env.plant.codes = pattern;
+    env.note($sformatf(
+             "ADC codes: MLT-3 at +-%0d, %.1f %% of the outer symbols at +-%0d",
+             OUTER_CODE,
+             100.0 * LARGE_SHARE,
+             2 * OUTER_CODE
+             ));
+    fork
+      reference.run();
+    join_none
+
+    // Reach MANUAL with timing, tones and AGC off and no erasure
+    env.reset(RESET_CYCLES);
+    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~CTRL_OFF);
+    write_ok(env, REG_ERASE_ABS, ERASE_OFF);
+    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    if (!ready) return;
+
+    // Write the taps and the level
+    for (int k = 0; k < FFE_TAPS; k++)
+      write_ok(env, REG_TAP_WRITE, tap_word(k, (k == FFE_CURSOR) ? CURSOR_CODE : 0));
+    for (int k = 0; k < DFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, 0));
+    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, LEVEL_MSE_TEST));
+    env.wait_cycles(2 * BCAST_LAT);
+
+    // Compare window means at each time constant after 16 time constants of settling
+    for (int shift = SHIFT_FIRST; shift <= SHIFT_LAST; shift++) begin
+      int window = 16 * (1 << shift);
+      write_ok(env, REG_MSE_CFG, shift);
+      reference.restart(shift);
+      env.wait_cycles(window);
+      for (int w = 0; w < WINDOWS; w++) begin
+        real port;
+        real slicer;
+        real sent;
+        real difference;
+        bit in_range;
+        reference.clear();
+        env.wait_cycles(window);
+        port = reference.port_sum / real'(reference.count);
+        slicer = reference.slicer_sum / real'(reference.count);
+        sent = reference.sent_sum / real'(reference.count);
+        difference = to_db(port) - to_db(slicer);
+        in_range = port * (2.0 ** MSE_FRAC) >= real'(RANGE_LOW) &&
+            port * (2.0 ** MSE_FRAC) <= real'(MSE_TOLERANCE_LIMIT);
+        env.note($sformatf(
+                 "MSE_CFG %0d, window %0d of %0d symbols: port %.2f dB (0x%04h), slicer values %.2f dB, values sent %.2f dB, difference %.2f dB%s",
+                 shift,
+                 w,
+                 window,
+                 to_db(port),
+                 int'(port * (2.0 ** MSE_FRAC)),
+                 to_db(slicer),
+                 to_db(sent),
+                 difference,
+                 in_range ? "" : " (outside the checked range)"
+                 ));
+        if (!in_range) continue;
+        checked++;
+        if (magnitude(difference) > magnitude(worst)) worst = difference;
+        if (magnitude(difference) > MSE_TOLERANCE_DB) begin
+          failures++;
+          if (failures <= 4)
+            env.error($sformatf(
+                      "MSE_CFG %0d: port %.2f dB against %.2f dB of the slicer values over %0d symbols",
+                      shift,
+                      to_db(port),
+                      to_db(slicer),
+                      window
+                      ));
+        end
+      end
+    end
+
+    // Verdict
+    env.note($sformatf(
+             "%0d windows checked, %0d outside %.1f dB, worst %.2f dB; %0d symbols averaged, %0d skipped",
+             checked,
+             failures,
+             MSE_TOLERANCE_DB,
+             worst,
+             reference.used,
+             reference.skipped
+             ));
+    env.note($sformatf(
+             "slicer input against 8 times the code sent: worst %0d LSB, %0d symbols off; %0d error and %0d level mismatches",
+             reference.worst_input,
+             reference.input_faults,
+             reference.error_faults,
+             reference.level_faults
+             ));
+    if (checked == 0) env.error("no window in the checked range of the port");
+    if (reference.input_faults != 0 || reference.level_faults != 0)
+      env.error("the slicer values do not follow the codes sent, the case was not reached");
+    if (reference.error_faults != 0)
+      env.error($sformatf("%0d slicer errors differ from y - A a", reference.error_faults));
+    if (reference.skipped != 0)
+      env.error($sformatf("%0d symbols invalid or erased in MANUAL", reference.skipped));
+    env.plant.codes = null;
   endtask
 
 endpackage
