@@ -19,6 +19,9 @@ package amq_tests_tone_track_pkg;
   // Symbols from the entry into TRACK to the keying
   localparam int TRACK_DWELL = 11_000;
 
+  // Symbols watched after a tone is removed
+  localparam int REMOVED_WATCH = 40_000;
+
   class tone_track_bench extends tone_corner_bench;
     real level;
 
@@ -130,6 +133,29 @@ package amq_tests_tone_track_pkg;
                )
                ));
       return key(line, hz, drift);
+    endfunction
+
+    // Both cells, without the suppression of a removed tone
+    function void note_cells(longint since);
+      string text = $sformatf("%0d symbols after the removal:", env.cycle() - since);
+      for (int c = 0; c < CELLS; c++) begin
+        int slot = cell_slot(c);
+        text = {
+          text,
+          $sformatf(
+              " | cell %0d %s%s %.4f MHz |w|^2 %0d",
+              c,
+              probe_busy[slot] ? (probe_pullin[slot] ? "pull-in" : "busy") : "free",
+              probe_lock[slot] ? " lock" : "",
+              word_mhz(
+                  probe_freq[slot]
+              ),
+              probe_power[slot]
+          )
+        };
+      end
+      env.note(text);
+      check_ports();
     endfunction
 
     // Sequencer and scan state, for the window notes
@@ -244,6 +270,103 @@ package amq_tests_tone_track_pkg;
       expect_link_held();
     endtask
 
+    // Decisions after a locked tone is removed on the 30 m loss-variant cable at -100 ppm
+    //
+    // The transient of the removal lasts while the tracking weight decays from |w|^2 P to
+    // RFI_REL_THR, 2^W_TRACK * ln(P / RFI_REL_THR) updates at the tracking step, and the
+    // release dwell that frees the cell after it. Every decision after that must be right.
+    task removed_spurious();
+      bit ready;
+      tone radio;
+      int which;
+      int power;
+      int mu;
+      int release_threshold;
+      int release_dwell;
+      int transient;
+      int late_errors = 0;
+      int handovers_before;
+      longint removal;
+      longint first_late = -1;
+      longint last_late = -1;
+      start_settled("30m_ks115d80", -100.0, ready);
+      if (!ready) return;
+      radio = key_half_level(27.7e6, DRIFT_SPEC);
+      watched_deadline();
+      expect_link_held();
+      which = meter.nearest_cell(meter.tone_word(0, env.cycle() - 1));
+      if (which < 0 || !meter.last_port_lock[which]) begin
+        env.error("no cell locked on the tone within 40,000 symbols, the removal was not reached");
+        return;
+      end
+
+      // Bound the removal transient from the release rule
+      read_field(REG_MU_RFI, mu);
+      read_field(REG_RFI_REL_THR, release_threshold);
+      read_field(REG_RFI_REL_DWELL, release_dwell);
+      power = probe_power[cell_slot(which)];
+      transient = release_dwell;
+      if (power > release_threshold)
+        transient += int'($ceil((2.0 ** ((mu >> 8) & 31)) * $ln(real'(power) / real'(release_threshold))));
+
+      // Remove the tone and check the decisions to REMOVED_WATCH symbols after it
+      handovers_before = meter.handovers[0] + meter.handovers[1];
+      unkey(radio);
+      removal = env.cycle() + 2;
+      env.note($sformatf(
+               "tone removed with cell %0d locked at |w|^2 %0d: transient bound %0d symbols (W_TRACK %0d, RFI_REL_THR %0d, RFI_REL_DWELL %0d)",
+               which,
+               power,
+               transient,
+               (mu >> 8) & 31,
+               release_threshold,
+               release_dwell
+               ));
+      meter.start_decisions();
+      while (env.cycle() - removal < longint'(REMOVED_WATCH)) begin
+        int left = int'(longint'(REMOVED_WATCH) - (env.cycle() - removal));
+        wait_polled((left < WINDOW) ? left : WINDOW);
+        note_cells(removal);
+        note_status();
+      end
+      meter.checking = 0;
+
+      // Judge the decisions after the transient
+      foreach (meter.error_cycles[i]) begin
+        longint sample = meter.error_cycles[i] - longint'(LATENCY);
+        if (sample < removal + longint'(transient)) continue;
+        late_errors++;
+        if (first_late < 0) first_late = sample - removal;
+        last_late = sample - removal;
+      end
+      env.note($sformatf(
+               "%0d decisions after the removal, %0d wrong, %0d of them after the transient (from %0d to %0d symbols after the removal); cell %0d %s, %0d handovers since",
+               meter.checked,
+               meter.decision_errors,
+               late_errors,
+               first_late,
+               last_late,
+               which,
+               probe_busy[cell_slot(
+                   which
+               )] ? "still busy" : $sformatf(
+                   "freed %0d symbols after the removal", meter.last_release[which] - removal
+               ),
+               meter.handovers[0] + meter.handovers[1] - handovers_before
+               ));
+      if (meter.checked < longint'(REMOVED_WATCH) - 64)
+        env.error($sformatf("only %0d valid decisions after the removal", meter.checked));
+      if (meter.decision_errors >= MAX_ERRORS)
+        env.error($sformatf("%0d decision errors, more than the record holds", meter.decision_errors));
+      if (late_errors != 0)
+        env.error($sformatf(
+                  "%0d decision errors after the removal transient, the first %0d symbols after the removal",
+                  late_errors,
+                  first_late
+                  ));
+      expect_link_held();
+    endtask
+
     // Name of a low-tone case: tone_track_low_<kHz>k
     function bit low_tone_name(string name, output real hz);
       string prefix = "tone_track_low_";
@@ -259,6 +382,7 @@ package amq_tests_tone_track_pkg;
       real hz;
       found = 1;
       case (name)
+        "tone_track_removed_30mk": removed_spurious();
         default: begin
           found = low_tone_name(name, hz);
           if (found) low_tone(hz);
