@@ -22,6 +22,16 @@ package amq_tests_tone_track_pkg;
   // Symbols watched after a tone is removed
   localparam int REMOVED_WATCH = 40_000;
 
+  // Move of the window-mean sampling phase, in symbols, that counts as a whole-symbol slip
+  localparam real SLIP_SYMBOLS = 0.75;
+
+  // Frequency ranges of the drawn two-tone cases
+  localparam real DRAW_LOW_MIN = 1.0e6;
+  localparam real DRAW_LOW_MAX = 29.0e6;
+  localparam real DRAW_HIGH_MIN = 32.0e6;
+  localparam real DRAW_HIGH_MAX = 60.0e6;
+  localparam int unsigned DRAW_STREAM = 11;
+
   class tone_track_bench extends tone_corner_bench;
     real level;
 
@@ -33,12 +43,17 @@ package amq_tests_tone_track_pkg;
     real phase_low;
     real phase_high;
     real phase_before;
+    real phase_worst;
+    bit slip_check;
+    int slips;
 
     function new(amq_env test_env);
       super.new(test_env);
       phase_on = 0;
       phase_offset = 0;
       phase_count = 0;
+      slip_check = 0;
+      slips = 0;
     endfunction
 
     // Follow the sampling phase every cycle
@@ -183,9 +198,22 @@ package amq_tests_tone_track_pkg;
                ));
     endtask
 
-    // Close a window with the sequencer state and the sampling phase
+    // Close a window with the sequencer state and the slip check
     task close_window();
+      real moved;
       note_status();
+      if (!phase_on || phase_count == 0) return;
+      moved = mean_phase() - phase_before;
+      if (magnitude(moved) > magnitude(phase_worst)) phase_worst = moved;
+      if (slip_check && magnitude(moved) >= SLIP_SYMBOLS) begin
+        slips++;
+        if (slips == 1)
+          env.error($sformatf(
+                    "whole-symbol slip: window-mean sampling phase %.3f symbol, %.3f before keying",
+                    mean_phase(),
+                    phase_before
+                    ));
+      end
       clear_phase();
     endtask
 
@@ -193,6 +221,7 @@ package amq_tests_tone_track_pkg;
     task watched_deadline();
       real first_db[MAX_TONES];
       foreach (first_db[k]) first_db[k] = -1.0;
+      phase_worst = 0.0;
       meter.start_decisions();
       while (env.cycle() - onset < longint'(TARGET_SYMBOLS) - longint'(WINDOW)) begin
         measure();
@@ -245,7 +274,7 @@ package amq_tests_tone_track_pkg;
       end
     endfunction
 
-    // Two windows after the deadline with every decision right
+    // Two windows after the deadline with every decision right, and the slip check through them
     task clean_after_watched();
       meter.start_decisions();
       measure(WINDOW);
@@ -256,6 +285,16 @@ package amq_tests_tone_track_pkg;
       foreach (meter.tracks[k]) expect_suppression(k, SUPPRESSION_DB, "afterwards");
       expect_clean_decisions("after cancellation");
     endtask
+
+    function void phase_verdict();
+      env.note($sformatf(
+               "sampling phase %.3f symbol from the pulse peak before keying, largest window-mean move %.3f symbol, %0d windows past %.2f symbol",
+               phase_before,
+               phase_worst,
+               slips,
+               SLIP_SYMBOLS
+               ));
+    endfunction
 
     // One tone below about 2 MHz keyed in TRACK on 10 m at +200 ppm
     task low_tone(real hz);
@@ -367,6 +406,31 @@ package amq_tests_tone_track_pkg;
       expect_link_held();
     endtask
 
+    // Two tones keyed at once on 100 m at +200 ppm, one falling and one rising
+    task two_tones(real low_hz, real high_hz);
+      bit ready;
+      slip_check = 1;
+      start_settled("100m", 200.0, ready);
+      if (!ready) return;
+      void'(key_half_level(low_hz, -DRIFT_SPEC));
+      void'(key_half_level(high_hz, DRIFT_SPEC));
+      watched_deadline();
+      expect_cells_on_tones();
+      expect_link_held();
+      clean_after_watched();
+      expect_link_held();
+      phase_verdict();
+    endtask
+
+    // Two tones drawn from the plant seed, one in each range
+    task two_tones_drawn();
+      amq_rng draw = new(derive_seed(env.plant.plant_seed(), DRAW_STREAM));
+      real low_hz = DRAW_LOW_MIN + (DRAW_LOW_MAX - DRAW_LOW_MIN) * draw.uniform();
+      real high_hz = DRAW_HIGH_MIN + (DRAW_HIGH_MAX - DRAW_HIGH_MIN) * draw.uniform();
+      env.note($sformatf("drawn tones: %.3f and %.3f MHz", low_hz / 1.0e6, high_hz / 1.0e6));
+      two_tones(low_hz, high_hz);
+    endtask
+
     // Name of a low-tone case: tone_track_low_<kHz>k
     function bit low_tone_name(string name, output real hz);
       string prefix = "tone_track_low_";
@@ -383,6 +447,8 @@ package amq_tests_tone_track_pkg;
       found = 1;
       case (name)
         "tone_track_removed_30mk": removed_spurious();
+        "tone_track_two_100m": two_tones(13.25e6, 32.03e6);
+        "tone_track_two_100m_draw": two_tones_drawn();
         default: begin
           found = low_tone_name(name, hz);
           if (found) low_tone(hz);
