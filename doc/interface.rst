@@ -772,15 +772,18 @@ never changes the arithmetic on live taps. The cursor tap is never pruned.
 
 The MSE estimate averages e²/A² with a time constant of 2^``MSE_CFG.SHIFT``
 symbols, over symbols that are not erased or guarded. It reads 0xFFFF after
-reset, in IDLE and in AGC. The estimator loads its capture of e² and of the
-reciprocal of A² only for symbols that enter the average, so in IDLE and AGC
-it holds them. Each sample e²/A² keeps 8 fractional bits below
-the port LSB, the average keeps 16, and the port value is rounded to the
-nearest LSB. The estimate is checked against a floating-point leaky average of
-e²/A² with the same time constant, taken from the slicer values: averaged over
-a window of 16 time constants, the two agree within ±0.5 dB while the port
-reads between 64 and 0x8000 (-36 dB to -9 dB). Below 64 the port's own
-resolution approaches the tolerance.
+reset, in IDLE and in AGC, where the average is held at that value. The
+estimator loads its capture of e² and of the reciprocal of A² only for symbols
+that enter the average, so in IDLE and AGC it holds them. Each sample e²/A²
+keeps 8 fractional bits below the port LSB and saturates just below 2 (2^19 LSB
+of the port), which sets ``SAT_FLAGS`` bit 4. A level of 0 gives that largest
+sample too. The average keeps 16 fractional bits over the range of the sample,
+and the port value is the average rounded to the nearest LSB. The estimate is
+checked against a floating-point leaky average of e²/A² with the same time
+constant, taken from the slicer values: averaged over a window of 16 time
+constants, the two agree within ±0.5 dB while the port reads between 64 and
+0x8000 (-36 dB to -9 dB). Below 64 the port's own resolution approaches the
+tolerance.
 
 A symbol is erased when \|e\| exceeds both ``ERASE_ABS`` and ``ERASE_CFG.RATIO``
 times the running RMS of e (time constant 1,024 symbols, over non-erased
@@ -1649,8 +1652,9 @@ Bit  Name            Event
 ===  ==============  =====================================================
 
 ``SAT_FLAGS`` holds one sticky bit per group: 0 front end, 1 FFE output,
-2 FFE coefficients, 3 canceller, 4 slicer and error, 5 DFE coefficients and
-level, 6 timing frequency, 7 BLW gain, trim and estimate, 8 tone acquisition.
+2 FFE coefficients, 3 canceller, 4 slicer, error and MSE sample, 5 DFE
+coefficients and level, 6 timing frequency, 7 BLW gain, trim and estimate,
+8 tone acquisition.
 
 Software tap write
 ~~~~~~~~~~~~~~~~~~

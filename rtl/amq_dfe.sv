@@ -109,6 +109,7 @@ module amq_dfe
   eq_t                      bcast_error;
   level_t                   bcast_level;
   logic                     mse_hold;
+  logic                     mse_saturation;
 
   logic                     adapt_symbol;
   logic                     tap_request;
@@ -347,13 +348,14 @@ module amq_dfe
       .error_squared(error_squared),
       .level        (bcast_level),
       .shift        (regbus.cfg.mse_shift),
-      .mse          (mse)
+      .mse          (mse),
+      .saturation   (mse_saturation)
   );
 
   // Register bus
   assign regbus.dfe_coef = coef;
   assign regbus.level    = level;
   assign regbus.mse      = mse;
-  assign regbus.sat_dfe  = {coef_saturation, slicer_saturation};
+  assign regbus.sat_dfe  = {coef_saturation, slicer_saturation || mse_saturation};
 
 endmodule

@@ -11,7 +11,8 @@ module amq_dfe_mse
     input  logic   [2*EQ_W-2:0] error_squared,
     input  level_t              level,
     input  logic   [       3:0] shift,
-    output mse_t                mse
+    output mse_t                mse,
+    output logic                saturation
 );
 
   localparam int SQUARE_W = 2 * EQ_W - 1;
@@ -20,11 +21,15 @@ module amq_dfe_mse
   localparam int EXPONENT_W = $clog2(LEVEL_W);
   localparam int PRODUCT_W = SQUARE_W + RECIPROCAL_W;
   localparam int SQUARE_FRAC = 8;
-  localparam int ESTIMATE_W = MSE_W + SQUARE_FRAC;
+  localparam int HEADROOM = 3;
+  localparam int ESTIMATE_W = MSE_W + HEADROOM + SQUARE_FRAC;
   localparam int SCALED_W = PRODUCT_W + 2 + SQUARE_FRAC;
   localparam int ACCUMULATOR_FRAC = 16;
-  localparam int ACCUMULATOR_W = MSE_W + ACCUMULATOR_FRAC;
-  localparam logic [ACCUMULATOR_W-1:0] ACCUMULATOR_START = {{MSE_W{1'b1}}, ACCUMULATOR_FRAC'(0)};
+  localparam int ACCUMULATOR_W = MSE_W + HEADROOM + ACCUMULATOR_FRAC;
+  localparam int ROUNDED_W = MSE_W + HEADROOM + 1;
+  localparam logic [ACCUMULATOR_W-1:0] ACCUMULATOR_START = {
+    HEADROOM'(0), {MSE_W{1'b1}}, ACCUMULATOR_FRAC'(0)
+  };
 
   // Entry j approximates 2^16 / m^2 over the mantissa bin m in
   // [1 + j/128, 1 + (j+1)/128). It is round(2^31 / ((128+j)^2 + (129+j)^2)),
@@ -64,12 +69,13 @@ module amq_dfe_mse
   logic        [    PRODUCT_W-1:0] product;
   logic        [     SCALED_W-1:0] scaled;
   logic                            sample_valid;
-  logic        [     ESTIMATE_W-1:0] sample;
+  logic                            sample_clip;
+  logic        [   ESTIMATE_W-1:0] sample;
 
   logic signed [  ACCUMULATOR_W:0] difference;
   logic signed [  ACCUMULATOR_W:0] step;
   logic        [ACCUMULATOR_W-1:0] accumulator;
-  logic        [  ACCUMULATOR_W:0] rounded;
+  logic        [    ROUNDED_W-1:0] rounded;
 
   // Normalize the level to its leading one
   always_comb begin
@@ -115,16 +121,26 @@ module amq_dfe_mse
     else sample_valid <= square_valid && !hold && !init;
   end
 
-  // Narrow to the MSE format, a zero level reads as the largest value
+  // Narrow the sample, a zero level reads as the largest value
+  //
+  // The sample keeps three bits above the port range, so that errors beyond A/2 still count
+  // in full while the average is in the range of the port.
+  assign sample_clip = level_zero_held || (scaled > SCALED_W'({ESTIMATE_W{1'b1}}));
+
   always_ff @(posedge clk) begin
     if (!rst_n) sample <= '0;
     else if (square_valid) begin
-      if (level_zero_held || (scaled > SCALED_W'({ESTIMATE_W{1'b1}}))) sample <= '1;
+      if (sample_clip) sample <= '1;
       else sample <= scaled[ESTIMATE_W-1:0];
     end
   end
 
-  // Leaky average, held at the top in IDLE and AGC
+  always_ff @(posedge clk) begin
+    if (!rst_n) saturation <= 1'b0;
+    else saturation <= square_valid && sample_clip;
+  end
+
+  // Leaky average, held at the port's top value in IDLE and AGC
   assign difference = $signed({1'b0, sample, (ACCUMULATOR_FRAC - SQUARE_FRAC)'(0)}) -
       $signed({1'b0, accumulator});
   assign step = difference >>> shift;
@@ -135,8 +151,9 @@ module amq_dfe_mse
     else if (sample_valid) accumulator <= ACCUMULATOR_W'($signed({1'b0, accumulator}) + step);
   end
 
-  // Round to the port format, saturating at the top
-  assign rounded = {1'b0, accumulator} + (ACCUMULATOR_W + 1)'(1 << (ACCUMULATOR_FRAC - 1));
-  assign mse = rounded[ACCUMULATOR_W] ? '1 : rounded[ACCUMULATOR_W-1-:MSE_W];
+  // Round to the port format, saturating at 0xFFFF without a flag
+  assign rounded = {1'b0, accumulator[ACCUMULATOR_W-1:ACCUMULATOR_FRAC]} +
+      ROUNDED_W'(accumulator[ACCUMULATOR_FRAC-1]);
+  assign mse = (rounded[ROUNDED_W-1:MSE_W] != '0) ? '1 : rounded[MSE_W-1:0];
 
 endmodule
