@@ -58,6 +58,7 @@ package amq_tests_pkg;
       "blw_model_100m": blw_model(env, "100m");
       "scan_pause_track": scan_pause_track(env);
       "mse_large_errors": mse_large_errors(env);
+      "mse_sample_saturation": mse_sample_saturation(env);
       default: found = 0;
     endcase
   endtask
@@ -1383,6 +1384,82 @@ package amq_tests_pkg;
       env.error($sformatf("%0d slicer errors differ from y - A a", reference.error_faults));
     if (reference.skipped != 0)
       env.error($sformatf("%0d symbols invalid or erased in MANUAL", reference.skipped));
+    env.plant.codes = null;
+  endtask
+
+  // The same pattern with full-scale codes in place of a chosen number of outer symbols
+  class mse_spike_pattern extends mse_pattern;
+    int spikes;
+
+    function new(longint unsigned seed, int outer, real share);
+      super.new(seed, outer, share);
+      spikes = 0;
+    endfunction
+
+    virtual function int next(longint at_cycle);
+      int code = super.next(at_cycle);
+      if (code == 0 || spikes == 0) return code;
+      spikes--;
+      return (code > 0) ? ADC_MAX : -ADC_MAX;
+    endfunction
+  endclass
+
+  // Saturation flag of the MSE sample
+  //
+  // Errors of A give samples of e^2/A^2 = 1, which stay below the sample limit of 2. One
+  // full-scale code gives y = (127/32) A and takes one sample past it.
+  task automatic mse_sample_saturation(amq_env env);
+    localparam int OUTER_CODE = 32;
+    localparam real LARGE_SHARE = 0.092;
+    localparam int CURSOR_CODE = 2048;
+    localparam int ERASE_OFF = 8191;
+    localparam real SAMPLE_LIMIT = 2.0;
+    localparam int WATCH = 4096;
+    localparam int SPIKE_WATCH = 64;
+    localparam int unsigned PATTERN_STREAM = 18;
+    localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
+    localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
+    localparam logic [31:0] CTRL_AGC_EN = 32'h0000_0100;
+    localparam logic [31:0] CTRL_OFF = CTRL_ACQ_EN | CTRL_RFI_EN | CTRL_TR_EN | CTRL_AGC_EN;
+    mse_spike_pattern pattern;
+    logic [31:0] flags;
+    real spike_error = real'(ADC_MAX) / real'(OUTER_CODE) - 1.0;
+    bit ready;
+
+    if (!setup_line(env, "1m", 0.0)) return;
+    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), OUTER_CODE, LARGE_SHARE);
+    env.plant.codes = pattern;
+
+    // Reach MANUAL with timing, tones and AGC off and no erasure
+    env.reset(RESET_CYCLES);
+    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~CTRL_OFF);
+    write_ok(env, REG_ERASE_ABS, ERASE_OFF);
+    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    if (!ready) return;
+
+    // Write the taps and the level
+    for (int k = 0; k < FFE_TAPS; k++)
+      write_ok(env, REG_TAP_WRITE, tap_word(k, (k == FFE_CURSOR) ? CURSOR_CODE : 0));
+    for (int k = 0; k < DFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, 0));
+    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, LEVEL_MSE_TEST));
+    env.wait_cycles(WATCH);
+
+    // Errors of A leave the flag clear
+    write_ok(env, REG_SAT_FLAGS, 32'h1FF);
+    env.wait_cycles(WATCH);
+    read_ok(env, REG_SAT_FLAGS, flags);
+    env.note($sformatf("SAT_FLAGS 0x%03h after %0d symbols with errors of A", flags[SAT_W-1:0],
+                       WATCH));
+    if (flags[SAT_DFE_OUT]) env.error("SAT_FLAGS bit 4 set by samples of at most 1");
+
+    // One full-scale code sets it
+    pattern.spikes = 1;
+    env.wait_cycles(SPIKE_WATCH);
+    read_ok(env, REG_SAT_FLAGS, flags);
+    env.note($sformatf("SAT_FLAGS 0x%03h after one sample of e^2/A^2 = %.2f", flags[SAT_W-1:0],
+                       spike_error * spike_error));
+    if (spike_error * spike_error >= SAMPLE_LIMIT && !flags[SAT_DFE_OUT])
+      env.error("a saturated MSE sample did not set SAT_FLAGS bit 4");
     env.plant.codes = null;
   endtask
 
