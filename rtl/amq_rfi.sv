@@ -140,6 +140,7 @@ module amq_rfi
         .cfg          (regbus.cfg),
         .free_all     (free_all),
         .hold         (hold),
+        .blind        (blind),
         .preset_load  (ctrl.preset_load),
         .handover     (cells.handover && (cells.handover_cell == index)),
         .handover_freq(cells.handover_freq),

@@ -11,6 +11,7 @@ module amq_rfi_cell
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      free_all,
     input  logic                      hold,
+    input  logic                      blind,
     input  logic                      preset_load,
     input  logic                      handover,
     input  freq_t                     handover_freq,
@@ -133,6 +134,7 @@ module amq_rfi_cell
   logic        [ REGRESSOR_DELAY-1:0] regressor_valid;
 
   eq_t                                error_source;
+  logic                               in_path;
   logic signed [            EQ_W+1:0] error_wide;
   logic signed [            EQ_W+1:0] safe_limit;
   logic                               decision_safe;
@@ -412,14 +414,16 @@ module amq_rfi_cell
     end
   end
 
-  // Gradient err(n) exp(-j phi(n)), from v(n) in pull-in and e(n) in tracking.
-  // Where |e| reaches a quarter level the decision may be wrong and e folds,
-  // so the tracking gear takes v(n) for that symbol. This keeps a locked cell
-  // on its tone while a second tone is still uncancelled.
+  // Gradient err(n) exp(-j phi(n)). A cell whose estimate is in v(n) takes e(n),
+  // and v(n) where |e| reaches a quarter level, because the decision may then
+  // be wrong and e folds. This keeps the data out of a pull-in weight that has
+  // no tone under it, and a locked cell on its tone while a second tone is
+  // still uncancelled. A pull-in in BLIND works beside the path on v(n).
   assign error_wide = (EQ_W + 2)'(slicer_error);
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
-  assign error_source = (tracking && decision_safe) ? slicer_error : canceller_out;
+  assign in_path = tracking || !blind;
+  assign error_source = (in_path && decision_safe) ? slicer_error : canceller_out;
   assign gradient_take = running && !flush && !paused && adapt_ok &&
       regressor_valid[REGRESSOR_DELAY-1];
   assign gradient_re_full = error_source * regressor_cos[REGRESSOR_DELAY-1];

@@ -21,6 +21,7 @@ module tb;
   cfg_t                      cfg;
   logic                      free_all;
   logic                      hold;
+  logic                      blind;
   logic                      preset_load;
   logic                      handover;
   freq_t                     handover_freq;
@@ -56,6 +57,7 @@ module tb;
       .cfg          (cfg),
       .free_all     (free_all),
       .hold         (hold),
+      .blind        (blind),
       .preset_load  (preset_load),
       .handover     (handover),
       .handover_freq(handover_freq),
@@ -320,7 +322,7 @@ module tb;
 
     model_v   = ffe - model.estimate();
     model_e   = model_v - LEVEL * slice_real(model_v);
-    model.step(model_v, model_e, LEVEL, run_active);
+    model.step(model_v, model_e, LEVEL, run_active, blind);
 
     // Residual tone at the slicer input, data and noise taken out
     design_residual += (real'(v_code) / EQ_SCALE - data - noise) ** 2;
@@ -358,6 +360,7 @@ module tb;
     cfg = tone_config();
     free_all = 1'b0;
     hold = 1'b0;
+    blind = 1'b0;
     preset_load = 1'b0;
     handover = 1'b0;
     handover_freq = '0;
@@ -662,12 +665,14 @@ module tb;
   endtask
 
   // Pull-in noise strong enough to carry the weight over the threshold into
-  // the tracking gear, where it must decay before the confirmation dwell ends
+  // the tracking gear, where it must decay before the confirmation dwell ends.
+  // Only a pull-in in BLIND adapts from v(n) throughout, so the case runs there.
   task automatic test_pullin_noise();
     int tracked;
     int freed_at;
     int lock_cycles;
     start_test(0.25, 33.0 * BIN, 0.0, 0.35);
+    blind   = 1'b1;
     tone_on = 1'b0;
     give_bin(33);
     tracked = 0;
