@@ -94,6 +94,9 @@ module amq_rfi_cell
   localparam freq_t STRAY_DIST = freq_t'(1) << ACQ_FREQ_SHIFT;
   localparam freq_t LOW_EDGE = freq_t'(1) << (ACQ_FREQ_SHIFT - 2);
 
+  // Faint count of a pull-in, as wide as the release dwell
+  localparam int FAINT_W = 16;
+
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
   localparam logic signed [DETECTOR_W-1:0] DETECTOR_MAX = {1'b0, {(DETECTOR_W - 1) {1'b1}}};
@@ -184,6 +187,9 @@ module amq_rfi_cell
   logic                               faint;
   logic                               paused;
   logic                               pullin_expired;
+  logic        [         FAINT_W-1:0] faint_count;
+  logic                               faint_enable;
+  logic                               empty;
   freq_t                              origin_freq;
   freq_t                              origin_distance;
   logic                               strayed;
@@ -217,6 +223,7 @@ module amq_rfi_cell
   assign detected = power >= cfg.rfi_det_thr;
   assign pullin_expired = (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_pullin_timeout);
   assign released = faint && (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_rel_dwell);
+  assign empty = faint && !paused && (FAINT_W + 1)'(faint_count) + 1'b1 >= (FAINT_W + 1)'(cfg.rfi_rel_dwell);
 
   always_comb begin
     state_next   = state;
@@ -238,7 +245,7 @@ module amq_rfi_cell
         end
       end
       CELL_PULLIN: begin
-        if (free_all || pullin_expired || strayed || too_low || duplicate) begin
+        if (free_all || pullin_expired || strayed || too_low || duplicate || empty) begin
           state_next = CELL_FREE;
           flush      = 1'b1;
         end else if (hold) begin
@@ -618,6 +625,17 @@ module amq_rfi_cell
   always_ff @(posedge clk) begin
     if (!rst_n) dwell_count <= '0;
     else if (dwell_enable) dwell_count <= dwell_count_next;
+  end
+
+  // Count faint pull-in symbols, restarted by a pause that zeroes the weight
+  assign faint_enable = (state == CELL_PULLIN) || (faint_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) faint_count <= '0;
+    else if (faint_enable) begin
+      if (state != CELL_PULLIN || start_pullin || paused || !faint) faint_count <= '0;
+      else faint_count <= faint_count + FAINT_W'(!(&faint_count));
+    end
   end
 
   // Lock evidence from the tracking gear

@@ -40,6 +40,7 @@ package rfi_cell_model_pkg;
     real w_im;
     real average;
     int dwell;
+    int faint;
     real window_freq;
     bit settled;
     int evidence;
@@ -75,6 +76,7 @@ package rfi_cell_model_pkg;
       w_im = 0.0;
       average = 0.0;
       dwell = 0;
+      faint = 0;
       window_freq = 0.0;
       settled = 0;
       evidence = 0;
@@ -103,6 +105,7 @@ package rfi_cell_model_pkg;
     function void start_pullin();
       state = MODEL_PULLIN;
       dwell = 0;
+      faint = 0;
       settled = 0;
       window_freq = freq;
       average = 0.0;
@@ -165,6 +168,7 @@ package rfi_cell_model_pkg;
       real step_size;
       if (!running()) return;
       if (state == MODEL_PULLIN && run_flag) begin
+        faint = 0;
         phase = phase + freq;
         phase = phase - $floor(phase);
         return;
@@ -199,11 +203,12 @@ package rfi_cell_model_pkg;
       real theta;
       if (state == MODEL_PULLIN) begin
         dwell++;
+        faint = (power() < rel_thr) ? faint + 1 : 0;
         if (dwell % settle_window == 0) begin
           settled = (freq - window_freq <= settle_dist) && (window_freq - freq <= settle_dist);
           window_freq = freq;
         end
-        if (dwell >= pullin_timeout) begin
+        if (dwell >= pullin_timeout || faint >= rel_dwell) begin
           release_cell();
         end else if (settled && power() >= det_thr) begin
           state = MODEL_TRACK;
