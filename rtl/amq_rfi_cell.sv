@@ -137,7 +137,7 @@ module amq_rfi_cell
   logic        [ REGRESSOR_DELAY-1:0] regressor_valid;
 
   eq_t                                error_source;
-  logic                               in_path;
+  logic                               from_error;
   logic signed [            EQ_W+1:0] error_wide;
   logic signed [            EQ_W+1:0] safe_limit;
   logic                               decision_safe;
@@ -421,16 +421,18 @@ module amq_rfi_cell
     end
   end
 
-  // Gradient err(n) exp(-j phi(n)). A cell whose estimate is in v(n) takes e(n),
-  // and v(n) where |e| reaches a quarter level, because the decision may then
-  // be wrong and e folds. This keeps the data out of a pull-in weight that has
-  // no tone under it, and a locked cell on its tone while a second tone is
-  // still uncancelled. A pull-in in BLIND works beside the path on v(n).
+  // Gradient err(n) exp(-j phi(n)). The tracking gear takes e(n), and v(n) where
+  // |e| reaches a quarter level, because the decision may then be wrong and e
+  // folds. This keeps a locked cell on its tone while a second tone is still
+  // uncancelled. A pull-in outside BLIND does the same until |w|^2 reaches the
+  // detection threshold, so that a weight with no tone under it stays near zero
+  // and keeps the data out of v(n). From there on the pull-in takes v(n), which
+  // stays unbiased however many decisions the tones make wrong.
   assign error_wide = (EQ_W + 2)'(slicer_error);
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
-  assign in_path = tracking || !blind;
-  assign error_source = (in_path && decision_safe) ? slicer_error : canceller_out;
+  assign from_error = tracking || (!blind && !detected);
+  assign error_source = (from_error && decision_safe) ? slicer_error : canceller_out;
   assign gradient_take = running && !flush && !paused && adapt_ok &&
       regressor_valid[REGRESSOR_DELAY-1];
   assign gradient_re_full = error_source * regressor_cos[REGRESSOR_DELAY-1];

@@ -155,10 +155,11 @@ package rfi_cell_model_pkg;
     endfunction
 
     // One symbol, with the canceller output, the slicer error and the level.
-    // A cell whose estimate is in v(n) takes e(n) where the decision is safe,
-    // |e| < A/4, and v(n) elsewhere. A pull-in in BLIND takes v(n) less its own
-    // estimate. A flagged run pauses a pull-in and voids the lock evidence of a
-    // tracking cell.
+    // The tracking gear takes e(n) where the decision is safe, |e| < A/4, and
+    // v(n) elsewhere. So does a pull-in outside BLIND while |w|^2 is below the
+    // detection threshold, and v(n) from there on. A pull-in in BLIND takes
+    // v(n) less its own estimate. A flagged run pauses a pull-in and voids the
+    // lock evidence of a tracking cell.
     function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0,
                        bit blind = 0);
       real err;
@@ -176,8 +177,8 @@ package rfi_cell_model_pkg;
 
       detector = 0.0;
       begin : update
-        if ((state == MODEL_TRACK || !blind) && slicer_error < level / 4.0 &&
-            -slicer_error < level / 4.0)
+        if ((state == MODEL_TRACK || (!blind && power() < det_thr)) &&
+            slicer_error < level / 4.0 && -slicer_error < level / 4.0)
           err = slicer_error;
         else err = canceller_out;
         g_re = err * $cos(TWO_PI * phase);
