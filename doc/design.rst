@@ -193,13 +193,22 @@ Tone cancellation
     neighbours, and with the bins two away, so that error from a misadjusted
     level or equalizer is not taken for a tone. A scan in which the error
     follows the decisions (a far-end amplitude step) or the front end flags a
-    long run hands over nothing. A cell pulls in from the canceller output at
-    a large step, which is noisy enough to reach the detection threshold with
-    no tone present, so it reports lock only after its weight has held above
-    the threshold at the tracking step for a confirmation dwell. The threshold
-    sits 12 dB over the tracking weight's noise floor. Two cells are
-    duplicates only while their frequencies are closer than the beat that one
-    weight follows to 25 dB, so the cell freed by that rule leaves nothing
+    long run hands over nothing. A cell pulls in at a large step. In TRAIN
+    and TRACK it adapts from the slicer error wherever the decision is safe,
+    as the tracking gear does, until its weight reaches the detection
+    threshold. A spurious handover therefore leaves a weight near zero that
+    adds nothing to the slicer input, and the cell is released once that
+    weight has stayed below the release threshold for the release dwell, long
+    before the pull-in timeout, so the scan can hand it a real tone sooner. A
+    weight that shows a tone turns to the canceller output, because while a
+    second tone is uncancelled many decisions are wrong and the slicer error
+    folds. During the blind start the pull-in adapts from the canceller output
+    throughout. That output is noisy enough to reach the detection threshold
+    with no tone present, so a cell reports lock only after its weight has
+    held above the threshold at the tracking step for a confirmation dwell.
+    The threshold sits 12 dB over the tracking weight's noise floor. Two cells
+    are duplicates only while their frequencies are closer than the beat that
+    one weight follows to 25 dB, so the cell freed by that rule leaves nothing
     uncancelled. Two tones in one bin can make the scan hand over the
     neighbouring bin, beyond the second tone, and the pull-in then runs on
     onto the tone that the other cell tracks. A pull-in that stays within the

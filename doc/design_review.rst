@@ -31,7 +31,7 @@ is in the known-issues list of the README.
    * - R3
      - high
      - Before cancellation a quarter of the decisions are wrong, so a decision-directed cell cannot pull in from half a bin, and the equalizer adapts on wrong decisions.
-     - A cell in pull-in adapts from the canceller output v(n). FFE, DFE and level freeze while any cell pulls in.
+     - A cell in pull-in adapts from the canceller output v(n) once its weight shows a tone, and in BLIND throughout. FFE, DFE and level freeze while any cell pulls in.
      - ``top/tone_target_10m``, ``top/tone_target_100m``, ``top/tone_from_start``
    * - R4
      - high

@@ -943,12 +943,20 @@ with est = Re{w · exp(jφ(n))}, saturated to s3.10 at the fixed canceller stage
 exactly zero, has every enable off and reports no lock. Its frequency port
 keeps its last word (0 after reset).
 
-A cell starts in its pull-in gear when the acquisition scan hands it a word.
-In pull-in the weight and the PLL adapt from v(n). The cell moves to its
-tracking gear once its word has moved less than 2^11 LSB over a window of 512
-symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking it adapts from e(n)
-when \|e(n)\| < A/4, and from v(n) otherwise, because a large error is likely a
-wrong decision. The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
+A cell starts in its pull-in gear when the acquisition scan hands it a word. It
+moves to its tracking gear once its word has moved less than 2^11 LSB over a
+window of 512 symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking the
+weight and the PLL adapt from e(n) when \|e(n)\| < A/4, and from v(n)
+otherwise, because a large error is likely a wrong decision. A pull-in in TRAIN
+and TRACK adapts the same way while \|w\|² is below ``RFI_DET_THR``, so a
+pull-in weight with no tone under it stays near zero and leaves v(n) as it is.
+Once \|w\|² reaches ``RFI_DET_THR`` the pull-in adapts from v(n), which stays
+unbiased however many decisions the uncancelled tones make wrong. A pull-in in
+BLIND adapts from v(n) throughout (see below). A cell in either gear whose
+\|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL`` consecutive symbols is
+freed (the release rule).
+
+The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
 g(n) = err(n) · exp(-jφ(n)). The PLL phase detector D = Im{g(n) · w*} is
 formed with the weight w that g(n) updates, and it is normalized by the power
 of two at or below max(\|w\|², 2^-8) of that same weight, with \|w\|² rounded
@@ -982,13 +990,14 @@ and their residual wander would otherwise hold a cell there.
 While the front end flags a long run or is in its run hold-off, a cell in
 pull-in holds its weight at zero, does not steer its PLL, and ends no settle
 window. It keeps its word and PLL integrator and resumes its pull-in from a
-zero weight once the flag clears. Its pull-in timeout and freeze count on, so
-a run flag that does not clear cannot hold a cell. A handover during a run
-starts the pull-in in that paused condition. A cell in tracking keeps adapting
-during a run.
+zero weight once the flag clears. A pause restarts the release count of the
+pull-in. Its pull-in timeout and freeze count on, so a run flag that does not
+clear cannot hold a cell. A handover during a run starts the pull-in in that
+paused condition. A cell in tracking keeps adapting during a run.
 
 In BLIND a cell in pull-in works beside the path. Its estimate is kept out of
-v(n), and its own weight and PLL adapt from v(n) less its own estimate. The
+v(n), and its own weight and PLL adapt from v(n) less its own estimate, on
+every symbol, because the decisions of the blind start cannot be trusted. The
 estimate enters v(n) once the cell reaches its tracking gear or the state
 leaves BLIND. This keeps the noise of a pull-in weight on a spurious peak out
 of the blind start, whose MSE must fall below its handover threshold.
@@ -1008,8 +1017,8 @@ Lock
 A cell reports lock only while all of the following hold: its retention flag
 is set, it is in its tracking gear with its weight adapting (not in IDLE or
 AGC), and \|w\|² is at or above ``RFI_DET_THR`` at that moment. Lock rests on
-evidence from the tracking gear alone, because in pull-in the weight adapts
-from v(n) at a large step and its noise alone can reach ``RFI_DET_THR``.
+evidence from the tracking gear alone, because a pull-in weight that adapts
+from v(n) at its large step can reach ``RFI_DET_THR`` on noise alone.
 
 The retention flag is set when the weight, adapting at the tracking step, has
 stayed at or above ``RFI_DET_THR`` for ``RFI_CONFIRM`` consecutive tracking
@@ -1020,9 +1029,9 @@ restart the count. The flag clears when \|w\|² drops below ``RFI_DET_THR`` and
 on every return to pull-in, so a weight that rises again must be confirmed
 again. The reported lock rises while the flag is set and \|w\|² reaches 9/8 of
 ``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. The
-cell is freed when \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
-symbols (see Crossing gear for cells that coast), and a cell still in pull-in
-after ``RFI_PULLIN_TIMEOUT`` symbols of pull-in is freed.
+release rule frees the cell once its tone is gone (see Crossing gear for cells
+that coast), and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols
+of pull-in is freed.
 
 The reset values follow from the weight's noise floor at the tracking step.
 Without a tone the tracking weight is driven by the gradient's noise alone,
@@ -1044,6 +1053,18 @@ and the flag cannot be set without a tone.
 A tone 1 dB above ``RFI_DET_THR`` (\|w\|² of 40 LSB, above the 9/8 needed for
 the lock to rise) is locked within 40,000 symbols of its keying at the reset
 settings when the word handed over is within a quarter bin of it.
+
+The same thresholds serve the release rule in pull-in. Outside BLIND a pull-in
+without a tone takes e(n) on nearly every symbol, and its mean \|w\|² of
+2^-W_PULLIN · P is a few LSB at most while the MSE is below ``MSE_HANDOVER``.
+That is far below ``RFI_REL_THR``, and the weight does not reach
+``RFI_DET_THR``, where it would turn to v(n). A pull-in weight follows a tone that rotates at Ω
+rad per symbol against the cell's word at β / sqrt(Ω² + β²) of its amplitude,
+with β = 2^-(W_PULLIN+1). Within a quarter bin that is at least 0.79, so a tone
+at ``RFI_DET_THR`` holds the weight at 0.62 of that threshold (20 LSB) or more,
+and a tone 6 dB below the signal holds it above 70 LSB from half a bin away. In
+BLIND the pull-in noise of v(n) keeps the weight near ``RFI_REL_THR``, so the
+rule seldom frees a cell there.
 
 Duplicates and crossing tones
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1263,9 +1284,9 @@ A scan that is running when a tone is keyed sees the tone in its later dwells
 only. Its peak can then lie in a bin far from the tone, which holds a product
 of the error that the tone's wrong decisions fold, and that bin is handed over
 when it passes the tests above. The cell finds no tone there and is freed by
-the stray rule or the pull-in timeout (see Tone cells), and a later scan hands
-over the tone itself. One tone can therefore take more than one handover, but
-only one of them is within two bins of the tone.
+the release rule, the stray rule or the pull-in timeout (see Tone cells), and a
+later scan hands over the tone itself. One tone can therefore take more than
+one handover, but only one of them is within two bins of the tone.
 
 The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
