@@ -138,6 +138,8 @@ module amq_rfi_cell
 
   eq_t                                error_source;
   logic                               from_error;
+  logic                               tone_seen;
+  logic                               turning;
   logic signed [            EQ_W+1:0] error_wide;
   logic signed [            EQ_W+1:0] safe_limit;
   logic                               decision_safe;
@@ -424,14 +426,22 @@ module amq_rfi_cell
   // Gradient err(n) exp(-j phi(n)). The tracking gear takes e(n), and v(n) where
   // |e| reaches a quarter level, because the decision may then be wrong and e
   // folds. This keeps a locked cell on its tone while a second tone is still
-  // uncancelled. A pull-in outside BLIND does the same until |w|^2 reaches the
-  // detection threshold, so that a weight with no tone under it stays near zero
-  // and keeps the data out of v(n). From there on the pull-in takes v(n), which
-  // stays unbiased however many decisions the tones make wrong.
+  // uncancelled. A pull-in outside BLIND does the same until |w|^2 first
+  // reaches the detection threshold, so that a weight with no tone under it
+  // stays near zero and keeps the data out of v(n). From there on the pull-in
+  // takes v(n), which stays unbiased however many decisions the tones make
+  // wrong and holds none of the products that wrong decisions fold into e(n).
   assign error_wide = (EQ_W + 2)'(slicer_error);
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
-  assign from_error = tracking || (!blind && !detected);
+  assign from_error = tracking || (!blind && !tone_seen);
+  assign turning = (state == CELL_PULLIN) && !blind && !tone_seen && detected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tone_seen <= 1'b0;
+    else if (start_pullin || flush) tone_seen <= 1'b0;
+    else if (turning) tone_seen <= 1'b1;
+  end
   assign error_source = (from_error && decision_safe) ? slicer_error : canceller_out;
   assign gradient_take = running && !flush && !paused && adapt_ok &&
       regressor_valid[REGRESSOR_DELAY-1];
@@ -589,7 +599,8 @@ module amq_rfi_cell
   assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
   assign freq_distance = (freq_word >= window_freq) ? freq_word - window_freq : window_freq - freq_word;
 
-  // A window that a run has cut short only restarts the comparison
+  // A window that a run or the turn to v(n) has cut short only restarts the
+  // comparison, so that the word and |w|^2 that end the pull-in rest on v(n)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled       <= 1'b0;
@@ -599,7 +610,7 @@ module amq_rfi_cell
       settled       <= 1'b0;
       window_freq   <= (state == CELL_FREE) ? handover_freq : freq_word;
       window_broken <= 1'b0;
-    end else if (paused) begin
+    end else if (paused || turning) begin
       settled       <= 1'b0;
       window_broken <= 1'b1;
     end else if (settle_boundary) begin

@@ -43,6 +43,8 @@ package rfi_cell_model_pkg;
     int faint;
     real window_freq;
     bit settled;
+    bit broken;
+    bit seen;
     int evidence;
     bit held;
     bit lock;
@@ -79,6 +81,8 @@ package rfi_cell_model_pkg;
       faint = 0;
       window_freq = 0.0;
       settled = 0;
+      broken = 0;
+      seen = 0;
       evidence = 0;
       held = 0;
       lock = 0;
@@ -107,6 +111,8 @@ package rfi_cell_model_pkg;
       dwell = 0;
       faint = 0;
       settled = 0;
+      broken = 0;
+      seen = 0;
       window_freq = freq;
       average = 0.0;
       evidence = 0;
@@ -156,8 +162,9 @@ package rfi_cell_model_pkg;
 
     // One symbol, with the canceller output, the slicer error and the level.
     // The tracking gear takes e(n) where the decision is safe, |e| < A/4, and
-    // v(n) elsewhere. So does a pull-in outside BLIND while |w|^2 is below the
-    // detection threshold, and v(n) from there on. A pull-in in BLIND takes
+    // v(n) elsewhere. So does a pull-in outside BLIND until |w|^2 first reaches
+    // the detection threshold, and v(n) from there on, with the settle window
+    // restarted at the turn. A pull-in in BLIND takes
     // v(n) less its own estimate. A flagged run pauses a pull-in and voids the
     // lock evidence of a tracking cell.
     function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0,
@@ -177,7 +184,7 @@ package rfi_cell_model_pkg;
 
       detector = 0.0;
       begin : update
-        if ((state == MODEL_TRACK || (!blind && power() < det_thr)) &&
+        if ((state == MODEL_TRACK || (!blind && !seen)) &&
             slicer_error < level / 4.0 && -slicer_error < level / 4.0)
           err = slicer_error;
         else err = canceller_out;
@@ -196,6 +203,10 @@ package rfi_cell_model_pkg;
       end
       phase = phase + freq + detector * 2.0 ** (-((state == MODEL_TRACK) ? kp_track : kp_pullin));
       phase = phase - $floor(phase);
+      if (state == MODEL_PULLIN && !blind && !seen && power() >= det_thr) begin
+        seen   = 1;
+        broken = 1;
+      end
       bookkeeping(run_flag);
     endfunction
 
@@ -206,7 +217,9 @@ package rfi_cell_model_pkg;
         dwell++;
         faint = (power() < rel_thr) ? faint + 1 : 0;
         if (dwell % settle_window == 0) begin
-          settled = (freq - window_freq <= settle_dist) && (window_freq - freq <= settle_dist);
+          settled = !broken && (freq - window_freq <= settle_dist) &&
+              (window_freq - freq <= settle_dist);
+          broken = 0;
           window_freq = freq;
         end
         if (dwell >= pullin_timeout || faint >= rel_dwell) begin
