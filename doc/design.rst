@@ -195,21 +195,23 @@ Tone cancellation
     follows the decisions (a far-end amplitude step) or the front end flags a
     long run hands over nothing. A cell pulls in at a large step. In TRAIN
     and TRACK it adapts from the slicer error wherever the decision is safe,
-    as the tracking gear does, until its weight reaches the detection
+    as the tracking gear does, until its weight first reaches the detection
     threshold. A spurious handover therefore leaves a weight near zero that
     adds nothing to the slicer input, and the cell is released once that
     weight has stayed below the release threshold for the release dwell, long
     before the pull-in timeout, so the scan can hand it a real tone sooner. A
-    weight that shows a tone turns to the canceller output, because while a
-    second tone is uncancelled many decisions are wrong and the slicer error
-    folds. During the blind start the pull-in adapts from the canceller output
-    throughout. That output is noisy enough to reach the detection threshold
-    with no tone present, so a cell reports lock only after its weight has
-    held above the threshold at the tracking step for a confirmation dwell.
-    The threshold sits 12 dB over the tracking weight's noise floor. Two cells
-    are duplicates only while their frequencies are closer than the beat that
-    one weight follows to 25 dB, so the cell freed by that rule leaves nothing
-    uncancelled. Two tones in one bin can make the scan hand over the
+    weight that shows a tone turns to the canceller output for the rest of the
+    pull-in, because while a second tone is uncancelled many decisions are
+    wrong, and the slicer error folds and holds products of the tones. A cell
+    that turned back to the slicer error could grow on such a product and
+    reach its tracking gear with no tone on the line. During the blind start
+    the pull-in adapts from the canceller output throughout. That output is
+    noisy enough to reach the detection threshold with no tone present, so a
+    cell reports lock only after its weight has held above the threshold at
+    the tracking step for a confirmation dwell. The threshold sits 12 dB over
+    the tracking weight's noise floor. Two cells are duplicates only while
+    their frequencies are closer than the beat that one weight follows to
+    25 dB, so the cell freed by that rule leaves nothing uncancelled. Two tones in one bin can make the scan hand over the
     neighbouring bin, beyond the second tone, and the pull-in then runs on
     onto the tone that the other cell tracks. A pull-in that stays within the
     crossing distance of a tracking cell for 2,048 symbols is therefore freed

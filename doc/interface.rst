@@ -948,13 +948,14 @@ moves to its tracking gear once its word has moved less than 2^11 LSB over a
 window of 512 symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking the
 weight and the PLL adapt from e(n) when \|e(n)\| < A/4, and from v(n)
 otherwise, because a large error is likely a wrong decision. A pull-in in TRAIN
-and TRACK adapts the same way while \|w\|² is below ``RFI_DET_THR``, so a
+and TRACK adapts the same way until \|w\|² first reaches ``RFI_DET_THR``, so a
 pull-in weight with no tone under it stays near zero and leaves v(n) as it is.
-Once \|w\|² reaches ``RFI_DET_THR`` the pull-in adapts from v(n), which stays
-unbiased however many decisions the uncancelled tones make wrong. A pull-in in
-BLIND adapts from v(n) throughout (see below). A cell in either gear whose
-\|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL`` consecutive symbols is
-freed (the release rule).
+From then to the end of the pull-in it adapts from v(n), which stays unbiased
+however many decisions the uncancelled tones make wrong and holds none of the
+products that wrong decisions fold into e(n). That turn restarts the settle
+window. A pull-in in BLIND adapts from v(n) throughout (see below). A cell in
+either gear whose \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
+consecutive symbols is freed (the release rule).
 
 The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
 g(n) = err(n) · exp(-jφ(n)). The PLL phase detector D = Im{g(n) · w*} is
