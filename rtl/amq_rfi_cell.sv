@@ -11,6 +11,7 @@ module amq_rfi_cell
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      free_all,
     input  logic                      hold,
+    input  logic                      blind,
     input  logic                      preset_load,
     input  logic                      handover,
     input  freq_t                     handover_freq,
@@ -93,6 +94,9 @@ module amq_rfi_cell
   localparam freq_t STRAY_DIST = freq_t'(1) << ACQ_FREQ_SHIFT;
   localparam freq_t LOW_EDGE = freq_t'(1) << (ACQ_FREQ_SHIFT - 2);
 
+  // Faint count of a pull-in, as wide as the release dwell
+  localparam int FAINT_W = 16;
+
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
   localparam logic signed [DETECTOR_W-1:0] DETECTOR_MAX = {1'b0, {(DETECTOR_W - 1) {1'b1}}};
@@ -133,6 +137,9 @@ module amq_rfi_cell
   logic        [ REGRESSOR_DELAY-1:0] regressor_valid;
 
   eq_t                                error_source;
+  logic                               from_error;
+  logic                               tone_seen;
+  logic                               turning;
   logic signed [            EQ_W+1:0] error_wide;
   logic signed [            EQ_W+1:0] safe_limit;
   logic                               decision_safe;
@@ -182,6 +189,9 @@ module amq_rfi_cell
   logic                               faint;
   logic                               paused;
   logic                               pullin_expired;
+  logic        [         FAINT_W-1:0] faint_count;
+  logic                               faint_enable;
+  logic                               empty;
   freq_t                              origin_freq;
   freq_t                              origin_distance;
   logic                               strayed;
@@ -215,6 +225,7 @@ module amq_rfi_cell
   assign detected = power >= cfg.rfi_det_thr;
   assign pullin_expired = (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_pullin_timeout);
   assign released = faint && (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_rel_dwell);
+  assign empty = faint && !paused && (FAINT_W + 1)'(faint_count) + 1'b1 >= (FAINT_W + 1)'(cfg.rfi_rel_dwell);
 
   always_comb begin
     state_next   = state;
@@ -236,7 +247,7 @@ module amq_rfi_cell
         end
       end
       CELL_PULLIN: begin
-        if (free_all || pullin_expired || strayed || too_low || duplicate) begin
+        if (free_all || pullin_expired || strayed || too_low || duplicate || empty) begin
           state_next = CELL_FREE;
           flush      = 1'b1;
         end else if (hold) begin
@@ -412,14 +423,26 @@ module amq_rfi_cell
     end
   end
 
-  // Gradient err(n) exp(-j phi(n)), from v(n) in pull-in and e(n) in tracking.
-  // Where |e| reaches a quarter level the decision may be wrong and e folds,
-  // so the tracking gear takes v(n) for that symbol. This keeps a locked cell
-  // on its tone while a second tone is still uncancelled.
+  // Gradient err(n) exp(-j phi(n)). The tracking gear takes e(n), and v(n) where
+  // |e| reaches a quarter level, because the decision may then be wrong and e
+  // folds. This keeps a locked cell on its tone while a second tone is still
+  // uncancelled. A pull-in outside BLIND does the same until |w|^2 first
+  // reaches the detection threshold, so that a weight with no tone under it
+  // stays near zero and keeps the data out of v(n). From there on the pull-in
+  // takes v(n), which stays unbiased however many decisions the tones make
+  // wrong and holds none of the products that wrong decisions fold into e(n).
   assign error_wide = (EQ_W + 2)'(slicer_error);
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
-  assign error_source = (tracking && decision_safe) ? slicer_error : canceller_out;
+  assign from_error = tracking || (!blind && !tone_seen);
+  assign turning = (state == CELL_PULLIN) && !blind && !tone_seen && detected;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) tone_seen <= 1'b0;
+    else if (start_pullin || flush) tone_seen <= 1'b0;
+    else if (turning) tone_seen <= 1'b1;
+  end
+  assign error_source = (from_error && decision_safe) ? slicer_error : canceller_out;
   assign gradient_take = running && !flush && !paused && adapt_ok &&
       regressor_valid[REGRESSOR_DELAY-1];
   assign gradient_re_full = error_source * regressor_cos[REGRESSOR_DELAY-1];
@@ -576,7 +599,8 @@ module amq_rfi_cell
   assign settle_boundary = (state == CELL_PULLIN) && !paused && (&dwell_count[SETTLE_WINDOW_W-1:0]);
   assign freq_distance = (freq_word >= window_freq) ? freq_word - window_freq : window_freq - freq_word;
 
-  // A window that a run has cut short only restarts the comparison
+  // A window that a run or the turn to v(n) has cut short only restarts the
+  // comparison, so that the word and |w|^2 that end the pull-in rest on v(n)
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled       <= 1'b0;
@@ -586,7 +610,7 @@ module amq_rfi_cell
       settled       <= 1'b0;
       window_freq   <= (state == CELL_FREE) ? handover_freq : freq_word;
       window_broken <= 1'b0;
-    end else if (paused) begin
+    end else if (paused || turning) begin
       settled       <= 1'b0;
       window_broken <= 1'b1;
     end else if (settle_boundary) begin
@@ -614,6 +638,17 @@ module amq_rfi_cell
   always_ff @(posedge clk) begin
     if (!rst_n) dwell_count <= '0;
     else if (dwell_enable) dwell_count <= dwell_count_next;
+  end
+
+  // Count faint pull-in symbols, restarted by a pause that zeroes the weight
+  assign faint_enable = (state == CELL_PULLIN) || (faint_count != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) faint_count <= '0;
+    else if (faint_enable) begin
+      if (state != CELL_PULLIN || start_pullin || paused || !faint) faint_count <= '0;
+      else faint_count <= faint_count + FAINT_W'(!(&faint_count));
+    end
   end
 
   // Lock evidence from the tracking gear

@@ -40,8 +40,11 @@ package rfi_cell_model_pkg;
     real w_im;
     real average;
     int dwell;
+    int faint;
     real window_freq;
     bit settled;
+    bit broken;
+    bit seen;
     int evidence;
     bit held;
     bit lock;
@@ -75,8 +78,11 @@ package rfi_cell_model_pkg;
       w_im = 0.0;
       average = 0.0;
       dwell = 0;
+      faint = 0;
       window_freq = 0.0;
       settled = 0;
+      broken = 0;
+      seen = 0;
       evidence = 0;
       held = 0;
       lock = 0;
@@ -103,7 +109,10 @@ package rfi_cell_model_pkg;
     function void start_pullin();
       state = MODEL_PULLIN;
       dwell = 0;
+      faint = 0;
       settled = 0;
+      broken = 0;
+      seen = 0;
       window_freq = freq;
       average = 0.0;
       evidence = 0;
@@ -152,10 +161,14 @@ package rfi_cell_model_pkg;
     endfunction
 
     // One symbol, with the canceller output, the slicer error and the level.
-    // The tracking gear takes e(n) where the decision is safe, |e| < A/4,
-    // and v(n) elsewhere. A flagged run pauses a pull-in and voids the lock
-    // evidence of a tracking cell.
-    function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0);
+    // The tracking gear takes e(n) where the decision is safe, |e| < A/4, and
+    // v(n) elsewhere. So does a pull-in outside BLIND until |w|^2 first reaches
+    // the detection threshold, and v(n) from there on, with the settle window
+    // restarted at the turn. A pull-in in BLIND takes
+    // v(n) less its own estimate. A flagged run pauses a pull-in and voids the
+    // lock evidence of a tracking cell.
+    function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0,
+                       bit blind = 0);
       real err;
       real g_re;
       real g_im;
@@ -163,6 +176,7 @@ package rfi_cell_model_pkg;
       real step_size;
       if (!running()) return;
       if (state == MODEL_PULLIN && run_flag) begin
+        faint = 0;
         phase = phase + freq;
         phase = phase - $floor(phase);
         return;
@@ -170,7 +184,8 @@ package rfi_cell_model_pkg;
 
       detector = 0.0;
       begin : update
-        if (state == MODEL_TRACK && slicer_error < level / 4.0 && -slicer_error < level / 4.0)
+        if ((state == MODEL_TRACK || (!blind && !seen)) &&
+            slicer_error < level / 4.0 && -slicer_error < level / 4.0)
           err = slicer_error;
         else err = canceller_out;
         g_re = err * $cos(TWO_PI * phase);
@@ -188,6 +203,10 @@ package rfi_cell_model_pkg;
       end
       phase = phase + freq + detector * 2.0 ** (-((state == MODEL_TRACK) ? kp_track : kp_pullin));
       phase = phase - $floor(phase);
+      if (state == MODEL_PULLIN && !blind && !seen && power() >= det_thr) begin
+        seen   = 1;
+        broken = 1;
+      end
       bookkeeping(run_flag);
     endfunction
 
@@ -196,11 +215,14 @@ package rfi_cell_model_pkg;
       real theta;
       if (state == MODEL_PULLIN) begin
         dwell++;
+        faint = (power() < rel_thr) ? faint + 1 : 0;
         if (dwell % settle_window == 0) begin
-          settled = (freq - window_freq <= settle_dist) && (window_freq - freq <= settle_dist);
+          settled = !broken && (freq - window_freq <= settle_dist) &&
+              (window_freq - freq <= settle_dist);
+          broken = 0;
           window_freq = freq;
         end
-        if (dwell >= pullin_timeout) begin
+        if (dwell >= pullin_timeout || faint >= rel_dwell) begin
           release_cell();
         end else if (settled && power() >= det_thr) begin
           state = MODEL_TRACK;
