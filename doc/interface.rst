@@ -422,9 +422,10 @@ cable through the transformer high-pass, less the droop of the symbols 15 or
 more before the sample, which the BLW estimate predicts from their decisions
 (see Baseline wander correction). With the five thresholds of the reset values
 the policy has ended at the latest ``SETTLE_DWELL`` + 2^``AVERAGE`` + 5 ·
-(``READAPT`` + ``SETTLE`` + 2^``AVERAGE`` + ``TR_HOLD.LENGTH``) + ``READAPT`` +
-``SETTLE`` symbols after the entry into TRACK (180,364), unless a pause restarts
-a window of the policy.
+(``READAPT`` + ``SETTLE`` + 2^``AVERAGE`` + ``TR_HOLD.LENGTH`` + 2) + ``READAPT``
++ ``SETTLE`` symbols after the entry into TRACK (180,374), unless a pause
+restarts a window of the policy. The 2 are the cycle of the step and the cycle
+in which its timing hold starts.
 
 Phase
     The mean sampling phase over a window of N symbols lies within 3σ of the
