@@ -171,7 +171,7 @@ run_one() {
   seconds=$(($(date +%s) - start))
   pattern=${waivers[$sim $suite/$name]:-${waivers[any $suite/$name]:-}}
   # A failed assertion fails the test even where the test's own line says PASSED
-  if grep -q -E "Assertion failed|^%Error|^Error:" "$log"; then
+  if grep -q -E "[Aa]ssertion failed|^%Error|^Error:|^ERROR:|^FATAL:" "$log"; then
     [ "$status" -eq 0 ] && status=1
   fi
   # Keep coverage counts only from passing Verilator runs
@@ -185,7 +185,7 @@ run_one() {
       echo "PASS $sim $suite/$name (${seconds}s)"
     fi
   elif [ -z "$pattern" ]; then
-    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E '%Error|Error:|FAILED|Assertion failed' "$log" | cut -c1-160)"
+    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E '%Error|Error:|ERROR:|FATAL:|FAILED|[Aa]ssertion failed' "$log" | cut -c1-160)"
   else
     reason=$(unwaived "$log" "$status" "$suite" "$name" "$pattern")
     if [ -z "$reason" ]; then
