@@ -127,7 +127,17 @@ Offset and baseline wander
     a run by itself. The slow gain step grows with the strobe spacing in
     powers of two, so the gain keeps converging in TRACK at the rate it had
     in TRAIN, and a tone near DC meets long runs with a settled gain. A long run of one level freezes the other equalizer
-    loops. The corner register must match the transformer. At a
+    loops. The run detector must not take the swings of an uncancelled tone
+    below about 2 MHz for runs. Such a tone pushes the decisions to one side
+    for a few symbols in every period, and with the hold-off reloaded on every
+    flag the equalizer and the scan would stay held until the MSE alarm
+    retrains the link. A run holds its flag for its whole length, while a tone
+    that a cell takes holds it for less than half its period (128 symbols at
+    0.49 MHz). A short flag that comes back within four hold-offs is
+    therefore a swing, and it ends the report until the flags stay away that
+    long or one lasts 128 symbols. Four hold-offs outlast a scan and its
+    rest, so a tone that raises the flag only now and then still cannot hold
+    the scan. The corner register must match the transformer. At a
     corner twice the programmed one the prediction misses part of a long
     run's wander, and the tone cells lose 10 dB or more of their suppression
     across the run.
@@ -192,7 +202,7 @@ Tone cancellation
     compares the peak with the mean of the other bins, leaving out the peak's
     neighbours, and with the bins two away, so that error from a misadjusted
     level or equalizer is not taken for a tone. A scan in which the error
-    follows the decisions (a far-end amplitude step) or the front end flags a
+    follows the decisions (a far-end amplitude step) or the front end reports a
     long run hands over nothing. A cell pulls in from the canceller output at
     a large step, which is noisy enough to reach the detection threshold with
     no tone present, so it reports lock only after its weight has held above
@@ -218,7 +228,7 @@ Tone cancellation
     words should have passed, because freeing a cell in a slow crossing
     leaves the second tone uncancelled while the tones separate. A cell whose
     tone was removed at the crossing coasts on and is released once its
-    weight has decayed. A pull-in pauses while the front end flags a long run, and it
+    weight has decayed. A pull-in pauses while the front end reports a long run, and it
     freezes the equalizer for a bounded time only. During the blind start a
     pull-in runs beside the path, so a spurious peak costs the equalizer
     neither time nor noise. The scan waits for such a pull-in to end, because

@@ -293,8 +293,8 @@ radio or recovered in any other way stays below the alarm long enough to
 clear the count.
 
 FFE, DFE and level updates run in BLIND, TRAIN and TRACK, and stop while
-``CTRL.FREEZE`` is 1, while a long run is flagged or in its hold-off, and while
-a tone cell's pull-in freezes them (see Tone cells). The timing hold starts on
+``CTRL.FREEZE`` is 1, while a long run is reported (see Run detector), and
+while a tone cell's pull-in freezes them (see Tone cells). The timing hold starts on
 every preset load, on entry into TRACK and on every prune step that powers a tap
 down.
 
@@ -692,10 +692,30 @@ marks valid, r = r + floor((a(n) - r) · 2^(24 - ``RUN_CFG.SHIFT``)) · 2^-24. A
 run is flagged from the second cycle after the broadcast of a symbol that
 leaves \|r\| > ``RUN_CFG.THRESHOLD``/256, for as long as that holds. After the
 flag drops, the run is reported for exactly ``RUN_HOLDOFF`` more cycles (the
-value when the flag rose).
+value when the flag rose), unless a tone swing ends the report.
 ``STATUS.RUN_FLAG`` shows the reported run. While a run is reported, FFE, DFE
 and level updates are frozen and timing recovery ignores its detector. The BLW
 estimator keeps its gear.
+
+An uncancelled tone below about 2 MHz pushes the decisions to one side for a
+few symbols in each of its periods. It raises the flag again and again, and
+the reloaded hold-off would keep a run reported for as long as the tone
+lasts, with the equalizer frozen and the scan held. A rise of the flag is
+therefore a tone swing when the previous flag was set for fewer than 128
+cycles and the flag has since been clear for more than 16 and at most
+4 · ``RUN_HOLDOFF`` cycles. From a swing on, no run is reported until the
+flag has been clear for 4 · ``RUN_HOLDOFF`` cycles in a row or has been set
+for 128 cycles. A flag set that long is reported from its 129th cycle, and
+its hold-off follows as usual. With ``RUN_HOLDOFF`` at 0 no rise is a swing.
+
+The limits come from the two patterns. A run of one level holds the flag from
+about its 16th symbol to its end, and a wrong decision inside it clears the
+flag for a few cycles only. A tone that a cell takes (0.49 MHz and above)
+holds the flag for less than half its period, which is at most 128 symbols.
+It raises the flag again after one or a few periods, not in every one. Four
+hold-offs (4,096 symbols at the reset value) are longer than a scan and its
+rest (3,072 symbols at the reset values), so a tone that raises the flag at
+least once per scan holds the scan at its first flag only.
 
 Power policy
 ------------
@@ -885,7 +905,7 @@ the loops in cycle b = i + 13. The timing loop uses that symbol only if the
 broadcast marks it usable (BLIND, TRAIN, TRACK and MANUAL), it is neither
 erased nor guarded, and in every cycle from b - 10 to b + 2 the loop runs and
 neither the timing hold (``STATUS.TIMING_HOLD``) nor the run flag
-(``STATUS.RUN_FLAG``, a long run flagged or in its hold-off) is set. Its update
+(``STATUS.RUN_FLAG``, a reported long run) is set. Its update
 reaches the phase and frequency registers at the end of cycle b + 2. A symbol
 that is not used, its beta term included, changes neither register, because
 in a long run the bias term would otherwise drive the phase away.
@@ -979,7 +999,7 @@ A running cell whose word falls below a quarter bin (2^15 LSB, 244 kHz) is
 freed in either gear. That band belongs to offset removal and the BLW loop,
 and their residual wander would otherwise hold a cell there.
 
-While the front end flags a long run or is in its run hold-off, a cell in
+While the front end reports a long run (``STATUS.RUN_FLAG``), a cell in
 pull-in holds its weight at zero, does not steer its PLL, and ends no settle
 window. It keeps its word and PLL integrator and resumes its pull-in from a
 zero weight once the flag clears. Its pull-in timeout and freeze count on, so
@@ -1015,7 +1035,7 @@ The retention flag is set when the weight, adapting at the tracking step, has
 stayed at or above ``RFI_DET_THR`` for ``RFI_CONFIRM`` consecutive tracking
 updates and the phase test passes: 2 · avg(Im{g · w*})/\|w\|² over 256 updates
 within ``RFI_PHASE_THR`` (in 2^-12 rad). An update with \|w\|² below
-``RFI_DET_THR``, a flagged run or its hold-off, and every return to pull-in
+``RFI_DET_THR``, a reported run, and every return to pull-in
 restart the count. The flag clears when \|w\|² drops below ``RFI_DET_THR`` and
 on every return to pull-in, so a weight that rises again must be confirmed
 again. The reported lock rises while the flag is set and \|w\|² reaches 9/8 of
@@ -1270,6 +1290,9 @@ only one of them is within two bins of the tone.
 The scan restarts after a rest of ``ACQ_REST`` symbols. It pauses while any cell
 is in pull-in or ``STATUS.RUN_FLAG`` is set, and a scan in progress is dropped
 when either begins, so the DC of a long run is never taken for a tone in bin 1.
+After its first flag, the flags that an uncancelled tone below about 2 MHz
+raises are tone swings, which end a reported run (see Run detector), so such
+a tone does not hold the scan.
 The scan idles with its enables off while both cells are busy, while
 ``CTRL.ACQ_EN`` is 0, and outside BLIND, TRAIN and TRACK. In TRAIN and TRACK a
 cell in pull-in counts here only while its pull-in freezes the equalizer (see
@@ -1509,7 +1532,7 @@ STATUS                5       SIGNAL_DETECT    0        signal detect
 STATUS                6       DEC_VALID        0        decisions valid in this state
 STATUS                7       GEAR             0        0 acquisition, 1 tracking
 STATUS                9:8     CABLE_CLASS      0        class of the last preset load
-STATUS                10      RUN_FLAG         0        long run flagged or in hold-off
+STATUS                10      RUN_FLAG         0        long run reported
 STATUS                11      TIMING_HOLD      0        timing hold active
 STATUS                12      BLW_FAST         0        BLW estimator in its fast gear
 STATUS                13      TAP_WRITE_OK     1        a tap write would be accepted

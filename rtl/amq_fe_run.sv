@@ -21,6 +21,15 @@ module amq_fe_run
   localparam int MEAN_W = MEAN_FRAC + 2;
   localparam int THR_FRAC = 8;
 
+  // A flag held this long is a run. No tone that a cell takes holds it for half its period,
+  // which is 128 symbols at half a bin.
+  localparam int LONG_FLAG = 128;
+  localparam int LONG_W = $clog2(LONG_FLAG + 1);
+
+  // A rise this soon after a drop follows a wrong decision inside the same run
+  localparam int SHORT_GAP = 16;
+  localparam int QUIET_W = 18;
+
   // Move the mean toward each decision
   logic signed [MEAN_W-1:0] mean;
   logic signed [MEAN_W-1:0] target;
@@ -66,6 +75,52 @@ module amq_fe_run
     else if (holdoff_running) holdoff_count <= holdoff_count - 16'd1;
   end
 
-  assign run_active = run_flag || (holdoff_count != '0);
+  // Time the flag high and low
+  logic [    LONG_W-1:0] high_count;
+  logic [   QUIET_W-1:0] low_count;
+  logic [   QUIET_W-1:0] swing_window;
+  logic                  long_flag;
+  logic                  last_short;
+
+  assign long_flag = (high_count == LONG_W'(LONG_FLAG));
+  assign swing_window = {run_holdoff, 2'b00};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) high_count <= '0;
+    else if (flag_rise) high_count <= LONG_W'(1);
+    else if (run_flag && !long_flag) high_count <= high_count + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) low_count <= '0;
+    else if (run_flag) low_count <= '0;
+    else if (low_count < swing_window) low_count <= low_count + 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) last_short <= 1'b0;
+    else if (run_flag && !over) last_short <= !long_flag;
+  end
+
+  // Recognize the periodic swings of a low tone
+  //
+  // An uncancelled tone below about 2 MHz pushes the decisions to one side for a few symbols
+  // in each of its periods, and every rise would reload the hold-off. A short flag that rises
+  // again within four hold-offs is taken as such a swing and reports no run until the flag
+  // stays clear that long or stays up long enough to be a run.
+  logic swing;
+  logic swing_rise;
+
+  assign swing_rise = flag_rise && last_short && (low_count >= QUIET_W'(SHORT_GAP)) &&
+      (low_count < swing_window);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) swing <= 1'b0;
+    else if (swing_rise) swing <= 1'b1;
+    else if (run_flag && long_flag) swing <= 1'b0;
+    else if (!run_flag && (low_count >= swing_window)) swing <= 1'b0;
+  end
+
+  assign run_active = !swing && (run_flag || (holdoff_count != '0));
 
 endmodule

@@ -50,7 +50,8 @@ module amq_fe_checker
     input logic                  blw_update,
     input logic   [ SHIFT_W-1:0] blw_gain_shift,
     input logic                  run_flag,
-    input logic   [        15:0] holdoff_count
+    input logic   [        15:0] holdoff_count,
+    input logic                  swing
 );
 
   localparam logic [GAIN_W-1:0] GAIN_UNITY = GAIN_W'(1024);
@@ -253,10 +254,19 @@ module amq_fe_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       blw_take && !blw_fast |-> (int'(blw_gain_shift) == slow_shift));
 
-  // Run activity is the flag or the hold-off, and the hold-off counts down by one
+  // Run activity is the flag or the hold-off outside a tone swing, and the hold-off counts down
+  // by one
   a_run_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_active == (run_flag || (holdoff_count != '0)));
+      run_active == (!swing && (run_flag || (holdoff_count != '0))));
+
+  // A swing starts only as the flag rises
+  a_swing_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(swing) |-> run_flag && $past(!run_flag));
+
+  // A flag held for 128 cycles is reported from the next cycle
+  a_long_flag_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || init) run_flag [* 129] |-> run_active);
 
   a_holdoff_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
@@ -321,5 +331,6 @@ bind amq_fe amq_fe_checker u_fe_checker (
     .blw_update          (u_blw.blw_update),
     .blw_gain_shift      (u_blw.gain_shift),
     .run_flag            (u_run.run_flag),
-    .holdoff_count       (u_run.holdoff_count)
+    .holdoff_count       (u_run.holdoff_count),
+    .swing               (u_run.swing)
 );
