@@ -192,7 +192,7 @@ Tone cancellation
     compares the peak with the mean of the other bins, leaving out the peak's
     neighbours, and with the bins two away, so that error from a misadjusted
     level or equalizer is not taken for a tone. A scan in which the error
-    follows the decisions (a far-end amplitude step) or the front end flags a
+    follows the decisions (a far-end amplitude step) or the front end reports a
     long run hands over nothing. A cell pulls in at a large step. In TRAIN
     and TRACK it adapts from the slicer error wherever the decision is safe,
     as the tracking gear does, until its weight first reaches the detection
