@@ -144,6 +144,23 @@ Timing recovery
     integrator would follow the slips, sometimes to the wrong sign. Each
     register adds its step at full width and saturates the sum.
 
+    In the tracking gear the detector skips every symbol whose own decision or
+    the one before has \|e\| of A/4 or more, the same safe-decision test that
+    the tone cells apply. A tone that no cell cancels yet makes many decisions
+    wrong, and on 100 m their detector outputs carried the phase half a symbol
+    or more from its lock point before the cells locked. The loop keeps
+    running on the safe symbols, so the frequency register goes on following
+    the far end. A timing hold for as long as the MSE is high would not do
+    this, because soon after TRACK the frequency register can still be about
+    10 ppm off, and the phase then drifts through a hold of tens of thousands
+    of symbols. The test looks at e, which holds the noise of the sample
+    itself, so a test that dropped many symbols could bias z. In the first
+    200,000 symbols of TRACK it drops about one symbol in 1,600 on 100 m and
+    none on 50 m and shorter cables, and for a right decision it does not
+    depend on the sign of the symbols, so the lock point stays where it was.
+    The acquisition gear keeps every symbol, because it must pull the phase in
+    from anywhere, and far from the lock point most errors exceed A/4.
+
     The detector slope after the AGC is lowest on the shortest cables of
     class 0, about 3.4e-4 to 4.4e-4 of full scale per code on 1 m and 5 m
     against 8e-4 to 1.4e-3 elsewhere. The tracking shifts are chosen for

@@ -283,9 +283,9 @@ comes at most ``ALARM_DWELL`` symbols after the MSE first rises above
 The release lets short dips of the MSE pass, because a link can be broken
 while its MSE falls below the alarm for a while. A cable swapped for a much
 shorter one in TRACK leaves the timing detector with the bias of the old
-preset and no lock point, so the loop turns the phase at the full slew of the
-limiter, through a whole symbol every 128 · ``TR_LIMIT.INTERVAL`` symbols
-(2,048 with the reset value). About 8 % of the decisions are then wrong, the
+preset and no lock point, so the loop turns the phase. The turn builds up to
+the full slew of the limiter, a whole symbol every 128 · ``TR_LIMIT.INTERVAL``
+symbols (2,048 with the reset value). About 8 % of the decisions are then wrong, the
 MSE averages just above ``MSE_ALARM``, and it dips below for up to about
 2,500 symbols whenever the phase passes the good region. The reset value of
 ``ALARM_RELEASE`` is twice that turn, and a link that has cancelled a new
@@ -900,11 +900,20 @@ with the decisions:
 in full-scale units. The bias factor beta comes with every preset and can be
 written by software.
 
+In the tracking gear the detector takes symbol n only if both \|e(n)\| and
+\|e(n-1)\| are below A/4, with e and A as the decision broadcast carries them
+and A/4 rounded down to the LSB of e. A tone that no cell cancels yet makes
+many decisions wrong, and their detector outputs would otherwise carry the
+phase away from its lock point, by half a symbol or more on 100 m. On a
+settled link the error stays far below A/4, so the lock point and the
+tolerances of the Settled link are those of the plain detector.
+
 The decision of the symbol whose main sample is captured in cycle i reaches
 the loops in cycle b = i + 13. The timing loop uses that symbol only if the
 broadcast marks it usable (BLIND, TRAIN, TRACK and MANUAL), it is neither
-erased nor guarded, and in every cycle from b - 10 to b + 2 the loop runs and
-neither the timing hold (``STATUS.TIMING_HOLD``) nor the run flag
+erased nor guarded, in the tracking gear it passes the error test above (the
+broadcasts of cycles b - 1 and b), and in every cycle from b - 10 to b + 2 the
+loop runs and neither the timing hold (``STATUS.TIMING_HOLD``) nor the run flag
 (``STATUS.RUN_FLAG``, a reported long run) is set. Its update
 reaches the phase and frequency registers at the end of cycle b + 2. A symbol
 that is not used, its beta term included, changes neither register, because

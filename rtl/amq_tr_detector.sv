@@ -14,6 +14,8 @@ module amq_tr_detector
     input  logic                     dec_valid,
     input  symbol_t                  dec_symbol,
     input  logic                     dec_adapt_ok,
+    input  logic                     dec_safe,
+    input  logic                     safe_only,
     input  logic        [BETA_W-1:0] beta,
     output logic signed [   Z_W-1:0] z,
     output logic                     z_valid
@@ -46,6 +48,7 @@ module amq_tr_detector
   sample_t                     x_last;
   logic signed [   BIAS_W-1:0] bias;
   symbol_t                     symbol_last;
+  logic                        safe_last;
 
   logic signed [      Z_W-1:0] main_term;
   logic signed [      Z_W-1:0] last_term;
@@ -91,6 +94,7 @@ module amq_tr_detector
       x_last      <= x_main;
       bias        <= BIAS_W'(product_rounded >>> PRODUCT_SHIFT);
       symbol_last <= dec_symbol;
+      safe_last   <= dec_safe;
     end
   end
 
@@ -120,7 +124,8 @@ module amq_tr_detector
 
   // The sum stays below 16 in magnitude, so s4.11 holds it without clipping
   assign z_sum = main_term - last_term - bias_term;
-  assign use_symbol = advance && primed && dec_valid && dec_adapt_ok;
+  assign use_symbol = advance && primed && dec_valid && dec_adapt_ok &&
+      (!safe_only || (dec_safe && safe_last));
 
   always_ff @(posedge clk) begin
     if (use_symbol) z <= z_sum;

@@ -14,6 +14,9 @@ module amq_tr_checker
     input logic        [           15:0] hold_len,
     input logic                          hold,
     input logic                          run_active,
+    input gear_e                         gear,
+    input eq_t                           dec_error,
+    input level_t                        dec_level,
     input logic                          preset_load,
     input logic        [    CLASS_W-1:0] preset_class,
     input logic                          tap_write,
@@ -51,6 +54,10 @@ module amq_tr_checker
   logic signed [   FREE_W-1:0] free_sum;
   logic signed [   LEAD_W-1:0] lead_free;
   logic                        free_running;
+  logic        [     EQ_W-1:0] error_size;
+  logic                        error_small;
+  logic                        error_small_last;
+  logic                        unsafe_pair;
 
   assign running    = tr_en && tr_run;
   assign beta_write = tap_write && tap_index == TAP_INDEX_W'(TAP_BETA);
@@ -62,12 +69,13 @@ module amq_tr_checker
   end
 
   always @(posedge clk) begin
-    started        <= 1'b1;
-    rst_n_last     <= rst_n;
-    code_last      <= pi_code;
-    interval_last  <= interval;
-    lead_last      <= lead;
-    frequency_last <= frequency;
+    started          <= 1'b1;
+    rst_n_last       <= rst_n;
+    code_last        <= pi_code;
+    interval_last    <= interval;
+    lead_last        <= lead;
+    frequency_last   <= frequency;
+    error_small_last <= error_small;
     if (rst_n) first_reset <= 1'b0;
   end
 
@@ -111,6 +119,11 @@ module amq_tr_checker
 
   assign free_running = frequency == frequency_last && lead == lead_free;
 
+  // Pair of broadcasts with an error of a quarter level or more
+  assign error_size   = dec_error[EQ_W-1] ? EQ_W'(-dec_error) : EQ_W'(dec_error);
+  assign error_small  = (EQ_W + 1)'(error_size) < (EQ_W + 1)'(dec_level / 4);
+  assign unsafe_pair  = gear == GEAR_TRACK && !(error_small && error_small_last);
+
   // Predict beta: preset first, then a software write, else kept
   always @(posedge clk) begin
     if (preset_load) beta_expected <= amq_preset_pkg::PRESET_BETA[preset_class];
@@ -146,6 +159,11 @@ module amq_tr_checker
   a_no_update_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) running && run_active |=> free_running);
 
+  // The tracking gear drops the update of a symbol whose pair is unsafe
+  a_no_update_unsafe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && started && unsafe_pair ##2 running |=> free_running);
+
   a_frequency_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       frequency <= FREQ_BOUND && frequency >= -FREQ_BOUND);
@@ -174,6 +192,9 @@ bind amq_tr amq_tr_checker #(
     .hold_len      (regbus.cfg.tr_hold_len),
     .hold          (regbus.tr_hold),
     .run_active    (ctrl.run_active),
+    .gear          (ctrl.gear),
+    .dec_error     (dec.error),
+    .dec_level     (dec.level),
     .preset_load   (ctrl.preset_load),
     .preset_class  (ctrl.preset_class),
     .tap_write     (regbus.tap_write),

@@ -9,6 +9,7 @@ module amq_tr_formal
     input logic                      dec_valid,
     input symbol_t                   dec_symbol,
     input eq_t                       dec_error,
+    input level_t                    dec_level,
     input logic                      dec_adapt_ok,
     input state_e                    state,
     input gear_e                     gear,
@@ -59,7 +60,7 @@ module amq_tr_formal
   assign dec.slicer_in      = '0;
   assign dec.erase          = 1'b0;
   assign dec.adapt_ok       = dec_adapt_ok;
-  assign dec.level          = '0;
+  assign dec.level          = dec_level;
   assign ctrl.state         = state;
   assign ctrl.gear          = gear;
   assign ctrl.tr_hold_start = tr_hold_start;
