@@ -700,22 +700,26 @@ estimator keeps its gear.
 An uncancelled tone below about 2 MHz pushes the decisions to one side for a
 few symbols in each of its periods. It raises the flag again and again, and
 the reloaded hold-off would keep a run reported for as long as the tone
-lasts, with the equalizer frozen and the scan held. A rise of the flag is
-therefore a tone swing when the previous flag was set for fewer than 128
-cycles and the flag has since been clear for more than 16 and at most
-4 · ``RUN_HOLDOFF`` cycles. From a swing on, no run is reported until the
-flag has been clear for 4 · ``RUN_HOLDOFF`` cycles in a row or has been set
-for 128 cycles. A flag set that long is reported from its 129th cycle, and
-its hold-off follows as usual. With ``RUN_HOLDOFF`` at 0 no rise is a swing.
+lasts, with the equalizer frozen and the scan held. A flag that stays set for
+32 cycles or more is a long flag. A rise of the flag is a tone swing when the
+flag has been clear for more than 16 and at most 4 · ``RUN_HOLDOFF`` cycles
+and no long flag has ended within the last 4 · ``RUN_HOLDOFF`` cycles. From a
+swing on, no run is reported until the flag has been clear for
+4 · ``RUN_HOLDOFF`` cycles in a row or has been set for 32 cycles. A flag set
+that long is reported from its 33rd cycle, and its hold-off follows as usual.
+With ``RUN_HOLDOFF`` at 0 no rise is a swing.
 
-The limits come from the two patterns. A run of one level holds the flag from
-about its 16th symbol to its end, and a wrong decision inside it clears the
-flag for a few cycles only. A tone that a cell takes (0.49 MHz and above)
-holds the flag for less than half its period, which is at most 128 symbols.
-It raises the flag again after one or a few periods, not in every one. Four
-hold-offs (4,096 symbols at the reset value) are longer than a scan and its
-rest (3,072 symbols at the reset values), so a tone that raises the flag at
-least once per scan holds the scan at its first flag only.
+The limits come from the patterns that raise the flag. A tone 6 dB below the
+signal turns no -1 decision into +1, so it holds the flag for a few cycles
+near its crests only, and it raises the flag again after one or a few of its
+periods, not in every one. A run of one level holds the flag from about its
+16th symbol to its end, and so does wander that the BLW estimator leaves (with
+a wrong ``BLW_CORNER``, for example) for tens of cycles at a time. One long
+flag therefore keeps every flag of the next four hold-offs reported, as for
+a run. A wrong decision inside a run clears the flag for a few cycles only.
+Four hold-offs (4,096 symbols at the reset value) are longer than a scan and
+its rest (3,072 symbols at the reset values), so a tone that raises the flag
+at least once per scan holds the scan at its first flag only.
 
 Power policy
 ------------

@@ -21,9 +21,9 @@ module amq_fe_run
   localparam int MEAN_W = MEAN_FRAC + 2;
   localparam int THR_FRAC = 8;
 
-  // A flag held this long is a run. No tone that a cell takes holds it for half its period,
-  // which is 128 symbols at half a bin.
-  localparam int LONG_FLAG = 128;
+  // A flag held this long is a run or uncorrected wander. A tone 6 dB under the signal turns
+  // no -1 into +1 and holds the flag for a few cycles near its crest only.
+  localparam int LONG_FLAG = 32;
   localparam int LONG_W = $clog2(LONG_FLAG + 1);
 
   // A rise this soon after a drop follows a wrong decision inside the same run
@@ -78,9 +78,10 @@ module amq_fe_run
   // Time the flag high and low
   logic [    LONG_W-1:0] high_count;
   logic [   QUIET_W-1:0] low_count;
+  logic [   QUIET_W-1:0] long_age;
   logic [   QUIET_W-1:0] swing_window;
   logic                  long_flag;
-  logic                  last_short;
+  logic                  long_recent;
 
   assign long_flag = (high_count == LONG_W'(LONG_FLAG));
   assign swing_window = {run_holdoff, 2'b00};
@@ -97,21 +98,30 @@ module amq_fe_run
     else if (low_count < swing_window) low_count <= low_count + 1'b1;
   end
 
+  // Age the last long flag
   always_ff @(posedge clk) begin
-    if (!rst_n || init) last_short <= 1'b0;
-    else if (run_flag && !over) last_short <= !long_flag;
+    if (!rst_n || init) begin
+      long_recent <= 1'b0;
+      long_age <= '0;
+    end else if (run_flag && long_flag) begin
+      long_recent <= 1'b1;
+      long_age <= '0;
+    end else if (long_recent) begin
+      long_recent <= (long_age + 1'b1) < swing_window;
+      long_age <= long_age + 1'b1;
+    end
   end
 
   // Recognize the periodic swings of a low tone
   //
   // An uncancelled tone below about 2 MHz pushes the decisions to one side for a few symbols
   // in each of its periods, and every rise would reload the hold-off. A short flag that rises
-  // again within four hold-offs is taken as such a swing and reports no run until the flag
-  // stays clear that long or stays up long enough to be a run.
+  // again within four hold-offs, with no long flag in that time, is taken as such a swing and
+  // reports no run until the flag stays clear that long or stays up long enough to be a run.
   logic swing;
   logic swing_rise;
 
-  assign swing_rise = flag_rise && last_short && (low_count >= QUIET_W'(SHORT_GAP)) &&
+  assign swing_rise = flag_rise && !long_recent && (low_count >= QUIET_W'(SHORT_GAP)) &&
       (low_count < swing_window);
 
   always_ff @(posedge clk) begin

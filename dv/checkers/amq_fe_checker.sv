@@ -264,9 +264,9 @@ module amq_fe_checker
   a_swing_start :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(swing) |-> run_flag && $past(!run_flag));
 
-  // A flag held for 128 cycles is reported from the next cycle
+  // A flag held for 32 cycles is reported from the next cycle
   a_long_flag_reported :
-  assert property (@(posedge clk) disable iff (!rst_n || init) run_flag [* 129] |-> run_active);
+  assert property (@(posedge clk) disable iff (!rst_n || init) run_flag [* 33] |-> run_active);
 
   a_holdoff_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
