@@ -155,22 +155,27 @@ Timing recovery
     integrator would follow the slips, sometimes to the wrong sign. Each
     register adds its step at full width and saturates the sum.
 
-    In the tracking gear the detector skips every symbol whose own decision or
-    the one before has \|e\| of A/4 or more, the same safe-decision test that
-    the tone cells apply. A tone that no cell cancels yet makes many decisions
-    wrong, and on 100 m their detector outputs carried the phase half a symbol
-    or more from its lock point before the cells locked. The loop keeps
-    running on the safe symbols, so the frequency register goes on following
-    the far end. A timing hold for as long as the MSE is high would not do
-    this, because soon after TRACK the frequency register can still be about
-    10 ppm off, and the phase then drifts through a hold of tens of thousands
-    of symbols. The test looks at e, which holds the noise of the sample
-    itself, so a test that dropped many symbols could bias z. In the first
-    200,000 symbols of TRACK it drops about one symbol in 1,600 on 100 m and
-    none on 50 m and shorter cables, and for a right decision it does not
-    depend on the sign of the symbols, so the lock point stays where it was.
-    The acquisition gear keeps every symbol, because it must pull the phase in
-    from anywhere, and far from the lock point most errors exceed A/4.
+    In the tracking gear the detector skips every symbol whose own error or
+    the error of the symbol before is 3A/8 or more. A tone that no cell
+    cancels yet makes many decisions wrong, and on 100 m their detector
+    outputs carried the phase half a symbol or more from its lock point before
+    the cells locked. A decision is wrong only where the disturbance exceeds
+    A/2, and its error is then A less the disturbance, so the limit drops
+    every wrong decision whose disturbance is below 5A/8. It keeps right
+    decisions with errors up to 3A/8, which a weak tone or a settling pull-in
+    gives. The safe test of the tone cells, A/4, would also drop about a sixth
+    of the symbols of a 10 m link while a weak tone pulls in, and the marginal
+    pull-in of such a tone can then lose it. The loop keeps running on the
+    remaining symbols, so the frequency register goes on following the far
+    end. A timing hold for as long as the MSE is high would not do this,
+    because soon after TRACK the frequency register can still be about 10 ppm
+    off, and the phase then drifts through a hold of tens of thousands of
+    symbols. The test looks at e, which holds the noise of the sample itself,
+    so a test that dropped many symbols could bias z. On a settled link it
+    drops none in the first 200,000 symbols of TRACK from 1 m to 100 m, so the
+    lock point is that of the plain detector. The acquisition gear keeps every
+    symbol, because it must pull the phase in from anywhere, and far from the
+    lock point most errors exceed the limit.
 
     The detector slope after the AGC is lowest on the shortest cables of
     class 0, about 3.4e-4 to 4.4e-4 of full scale per code on 1 m and 5 m

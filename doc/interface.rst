@@ -905,12 +905,13 @@ in full-scale units. The bias factor beta comes with every preset and can be
 written by software.
 
 In the tracking gear the detector takes symbol n only if both \|e(n)\| and
-\|e(n-1)\| are below A/4, with e and A as the decision broadcast carries them
-and A/4 rounded down to the LSB of e. A tone that no cell cancels yet makes
-many decisions wrong, and their detector outputs would otherwise carry the
-phase away from its lock point, by half a symbol or more on 100 m. On a
-settled link the error stays far below A/4, so the lock point and the
-tolerances of the Settled link are those of the plain detector.
+\|e(n-1)\| are below 3A/8, with e and A as the decision broadcast carries them
+and 3A/8 formed as A/4 + A/8, each term rounded down to the LSB of e. A tone
+that no cell cancels yet makes many decisions wrong, and their detector
+outputs would otherwise carry the phase away from its lock point, by half a
+symbol or more on 100 m. On a settled link the error stays far below 3A/8,
+so the lock point and the tolerances of the Settled link are those of the
+plain detector.
 
 The decision of the symbol whose main sample is captured in cycle i reaches
 the loops in cycle b = i + 13. The timing loop uses that symbol only if the

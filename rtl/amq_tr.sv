@@ -42,9 +42,9 @@ module amq_tr
   logic        [ BETA_W-1:0] beta;
 
   logic signed [   EQ_W+1:0] error_wide;
-  logic signed [   EQ_W+1:0] safe_limit;
-  logic                      decision_safe;
-  logic                      safe_only;
+  logic signed [   EQ_W+1:0] error_limit;
+  logic                      error_small;
+  logic                      small_only;
 
   logic signed [ TR_Z_W-1:0] z;
   logic                      z_valid;
@@ -85,15 +85,15 @@ module amq_tr
   // then carries the offset as a phase lag.
   assign integrate = ctrl.tr_integrate;
 
-  // Flag a decision with |e| below a quarter level
+  // Flag a decision with |e| below 3/8 of the level
   assign error_wide = (EQ_W + 2)'(dec.error);
-  assign safe_limit = $signed((EQ_W + 2)'(dec.level >> 2));
-  assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
+  assign error_limit = $signed((EQ_W + 2)'(dec.level >> 2)) + $signed((EQ_W + 2)'(dec.level >> 3));
+  assign error_small = (error_wide < error_limit) && (error_wide > -error_limit);
 
-  // Take only safe pairs in the tracking gear. An uncancelled tone makes many
-  // decisions wrong, and on a long cable their detector outputs would carry the
-  // phase half a symbol away before the tone cells lock.
-  assign safe_only = (ctrl.gear == GEAR_TRACK);
+  // Take only pairs of small errors in the tracking gear. An uncancelled tone
+  // makes many decisions wrong, and on a long cable their detector outputs
+  // would carry the phase half a symbol away before the tone cells lock.
+  assign small_only = (ctrl.gear == GEAR_TRACK);
 
   // Load beta from the preset or a software write, preset first
   assign beta_write = regbus.tap_write && (regbus.tap_index == TAP_INDEX_W'(TAP_BETA));
@@ -118,8 +118,8 @@ module amq_tr
       .dec_valid   (dec.valid),
       .dec_symbol  (dec.symbol),
       .dec_adapt_ok(dec.adapt_ok),
-      .dec_safe    (decision_safe),
-      .safe_only   (safe_only),
+      .dec_small   (error_small),
+      .small_only  (small_only),
       .beta        (beta),
       .z           (z),
       .z_valid     (z_valid)

@@ -14,8 +14,8 @@ module amq_tr_detector
     input  logic                     dec_valid,
     input  symbol_t                  dec_symbol,
     input  logic                     dec_adapt_ok,
-    input  logic                     dec_safe,
-    input  logic                     safe_only,
+    input  logic                     dec_small,
+    input  logic                     small_only,
     input  logic        [BETA_W-1:0] beta,
     output logic signed [   Z_W-1:0] z,
     output logic                     z_valid
@@ -48,7 +48,7 @@ module amq_tr_detector
   sample_t                     x_last;
   logic signed [   BIAS_W-1:0] bias;
   symbol_t                     symbol_last;
-  logic                        safe_last;
+  logic                        small_last;
 
   logic signed [      Z_W-1:0] main_term;
   logic signed [      Z_W-1:0] last_term;
@@ -94,7 +94,7 @@ module amq_tr_detector
       x_last      <= x_main;
       bias        <= BIAS_W'(product_rounded >>> PRODUCT_SHIFT);
       symbol_last <= dec_symbol;
-      safe_last   <= dec_safe;
+      small_last  <= dec_small;
     end
   end
 
@@ -125,7 +125,7 @@ module amq_tr_detector
   // The sum stays below 16 in magnitude, so s4.11 holds it without clipping
   assign z_sum = main_term - last_term - bias_term;
   assign use_symbol = advance && primed && dec_valid && dec_adapt_ok &&
-      (!safe_only || (dec_safe && safe_last));
+      (!small_only || (dec_small && small_last));
 
   always_ff @(posedge clk) begin
     if (use_symbol) z <= z_sum;

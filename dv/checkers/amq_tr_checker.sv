@@ -55,9 +55,10 @@ module amq_tr_checker
   logic signed [   LEAD_W-1:0] lead_free;
   logic                        free_running;
   logic        [     EQ_W-1:0] error_size;
+  logic        [       EQ_W:0] error_bound;
   logic                        error_small;
   logic                        error_small_last;
-  logic                        unsafe_pair;
+  logic                        large_pair;
 
   assign running    = tr_en && tr_run;
   assign beta_write = tap_write && tap_index == TAP_INDEX_W'(TAP_BETA);
@@ -119,10 +120,11 @@ module amq_tr_checker
 
   assign free_running = frequency == frequency_last && lead == lead_free;
 
-  // Pair of broadcasts with an error of a quarter level or more
+  // Pair of broadcasts with an error of 3/8 of the level or more
   assign error_size   = dec_error[EQ_W-1] ? EQ_W'(-dec_error) : EQ_W'(dec_error);
-  assign error_small  = (EQ_W + 1)'(error_size) < (EQ_W + 1)'(dec_level / 4);
-  assign unsafe_pair  = gear == GEAR_TRACK && !(error_small && error_small_last);
+  assign error_bound  = (EQ_W + 1)'(dec_level / 4) + (EQ_W + 1)'(dec_level / 8);
+  assign error_small  = (EQ_W + 1)'(error_size) < error_bound;
+  assign large_pair   = gear == GEAR_TRACK && !(error_small && error_small_last);
 
   // Predict beta: preset first, then a software write, else kept
   always @(posedge clk) begin
@@ -159,10 +161,10 @@ module amq_tr_checker
   a_no_update_in_run :
   assert property (@(posedge clk) disable iff (!rst_n) running && run_active |=> free_running);
 
-  // The tracking gear drops the update of a symbol whose pair is unsafe
+  // The tracking gear drops the update of a symbol in such a pair
   a_no_update_unsafe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      running && started && unsafe_pair ##2 running |=> free_running);
+      running && started && large_pair ##2 running |=> free_running);
 
   a_frequency_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
