@@ -204,6 +204,16 @@ Crossing tones
     both tones are suppressed by 25 dB again and every decision is right,
     with no retrain.
 
+Recovered clock under tones
+    While the cells acquire tones within the interference target, the
+    recovered clock does not slip by a symbol, because the tracking gear of
+    the timing detector skips the symbols that an uncancelled tone makes
+    wrong (see Timing recovery). A tone that no cell takes, such as one from
+    62.0 MHz to half the symbol rate or one present with ``CTRL.ACQ_EN`` at
+    0, can still carry the sampling phase a whole symbol within 40,000
+    symbols, which drops or doubles one symbol and moves the receive timing
+    against the far end by a symbol.
+
 Operating states
 ----------------
 
