@@ -97,6 +97,9 @@ module amq_rfi_cell
   // Faint count of a pull-in, as wide as the release dwell
   localparam int FAINT_W = 16;
 
+  // A pull-in counts faint symbols from its 512th symbol after the handover or a pause
+  localparam int AGE_W = 9;
+
   localparam eq_t EQ_MAX = {1'b0, {(EQ_W - 1) {1'b1}}};
   localparam eq_t EQ_MIN = {1'b1, {(EQ_W - 1) {1'b0}}};
   localparam logic signed [DETECTOR_W-1:0] DETECTOR_MAX = {1'b0, {(DETECTOR_W - 1) {1'b1}}};
@@ -192,6 +195,8 @@ module amq_rfi_cell
   logic        [         FAINT_W-1:0] faint_count;
   logic                               faint_enable;
   logic                               empty;
+  logic        [           AGE_W-1:0] pullin_age;
+  logic                               mature;
   freq_t                              origin_freq;
   freq_t                              origin_distance;
   logic                               strayed;
@@ -225,7 +230,8 @@ module amq_rfi_cell
   assign detected = power >= cfg.rfi_det_thr;
   assign pullin_expired = (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_pullin_timeout);
   assign released = faint && (DWELL_W + 1)'(dwell_count) + 1'b1 >= (DWELL_W + 1)'(cfg.rfi_rel_dwell);
-  assign empty = faint && !paused && (FAINT_W + 1)'(faint_count) + 1'b1 >= (FAINT_W + 1)'(cfg.rfi_rel_dwell);
+  assign empty = faint && mature && !paused &&
+      (FAINT_W + 1)'(faint_count) + 1'b1 >= (FAINT_W + 1)'(cfg.rfi_rel_dwell);
 
   always_comb begin
     state_next   = state;
@@ -427,10 +433,9 @@ module amq_rfi_cell
   // |e| reaches a quarter level, because the decision may then be wrong and e
   // folds. This keeps a locked cell on its tone while a second tone is still
   // uncancelled. A pull-in outside BLIND does the same until |w|^2 first
-  // reaches the detection threshold, so that a weight with no tone under it
-  // stays near zero and keeps the data out of v(n). From there on the pull-in
-  // takes v(n), which stays unbiased however many decisions the tones make
-  // wrong and holds none of the products that wrong decisions fold into e(n).
+  // reaches the detection threshold, and takes v(n) from there on, which stays
+  // unbiased however many decisions the tones make wrong and holds none of the
+  // products that wrong decisions fold into e(n).
   assign error_wide = (EQ_W + 2)'(slicer_error);
   assign safe_limit = $signed((EQ_W + 2)'(level >> 2));
   assign decision_safe = (error_wide < safe_limit) && (error_wide > -safe_limit);
@@ -640,14 +645,23 @@ module amq_rfi_cell
     else if (dwell_enable) dwell_count <= dwell_count_next;
   end
 
-  // Count faint pull-in symbols, restarted by a pause that zeroes the weight
+  // Age the pull-in from its start or the end of a pause
+  assign mature = &pullin_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pullin_age <= '0;
+    else if (start_pullin || paused) pullin_age <= '0;
+    else if (state == CELL_PULLIN && !mature) pullin_age <= pullin_age + 1'b1;
+  end
+
+  // Count faint symbols of a mature pull-in, restarted by a pause
   assign faint_enable = (state == CELL_PULLIN) || (faint_count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) faint_count <= '0;
     else if (faint_enable) begin
       if (state != CELL_PULLIN || start_pullin || paused || !faint) faint_count <= '0;
-      else faint_count <= faint_count + FAINT_W'(!(&faint_count));
+      else if (mature) faint_count <= faint_count + FAINT_W'(!(&faint_count));
     end
   end
 

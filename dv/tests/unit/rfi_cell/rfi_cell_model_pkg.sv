@@ -41,6 +41,7 @@ package rfi_cell_model_pkg;
     real average;
     int dwell;
     int faint;
+    int age;
     real window_freq;
     bit settled;
     bit broken;
@@ -79,6 +80,7 @@ package rfi_cell_model_pkg;
       average = 0.0;
       dwell = 0;
       faint = 0;
+      age = 0;
       window_freq = 0.0;
       settled = 0;
       broken = 0;
@@ -110,6 +112,7 @@ package rfi_cell_model_pkg;
       state = MODEL_PULLIN;
       dwell = 0;
       faint = 0;
+      age = 0;
       settled = 0;
       broken = 0;
       seen = 0;
@@ -164,9 +167,9 @@ package rfi_cell_model_pkg;
     // The tracking gear takes e(n) where the decision is safe, |e| < A/4, and
     // v(n) elsewhere. So does a pull-in outside BLIND until |w|^2 first reaches
     // the detection threshold, and v(n) from there on, with the settle window
-    // restarted at the turn. A pull-in in BLIND takes
-    // v(n) less its own estimate. A flagged run pauses a pull-in and voids the
-    // lock evidence of a tracking cell.
+    // restarted at the turn. A pull-in in BLIND takes v(n) less its own estimate. A
+    // reported run pauses a pull-in and voids the lock evidence of a tracking
+    // cell.
     function void step(real canceller_out, real slicer_error, real level, bit run_flag = 0,
                        bit blind = 0);
       real err;
@@ -174,19 +177,22 @@ package rfi_cell_model_pkg;
       real g_im;
       real detector;
       real step_size;
+      bit  safe;
+      bit  gated;
       if (!running()) return;
       if (state == MODEL_PULLIN && run_flag) begin
         faint = 0;
+        age = 0;
         phase = phase + freq;
         phase = phase - $floor(phase);
         return;
       end
 
       detector = 0.0;
+      safe = slicer_error < level / 4.0 && -slicer_error < level / 4.0;
+      gated = state == MODEL_PULLIN && !blind && !seen;
       begin : update
-        if ((state == MODEL_TRACK || (!blind && !seen)) &&
-            slicer_error < level / 4.0 && -slicer_error < level / 4.0)
-          err = slicer_error;
+        if ((state == MODEL_TRACK || gated) && safe) err = slicer_error;
         else err = canceller_out;
         g_re = err * $cos(TWO_PI * phase);
         g_im = -err * $sin(TWO_PI * phase);
@@ -215,14 +221,16 @@ package rfi_cell_model_pkg;
       real theta;
       if (state == MODEL_PULLIN) begin
         dwell++;
-        faint = (power() < rel_thr) ? faint + 1 : 0;
+        age++;
+        if (power() >= rel_thr) faint = 0;
+        else if (age >= settle_window) faint++;
         if (dwell % settle_window == 0) begin
           settled = !broken && (freq - window_freq <= settle_dist) &&
               (window_freq - freq <= settle_dist);
           broken = 0;
           window_freq = freq;
         end
-        if (dwell >= pullin_timeout || faint >= rel_dwell) begin
+        if (dwell >= pullin_timeout || (faint > 0 && faint >= rel_dwell)) begin
           release_cell();
         end else if (settled && power() >= det_thr) begin
           state = MODEL_TRACK;
@@ -235,7 +243,7 @@ package rfi_cell_model_pkg;
         if (power() < det_thr) held = 0;
         if (!held && evidence >= confirm && theta <= phase_thr && -theta <= phase_thr) held = 1;
         dwell = (power() < rel_thr) ? dwell + 1 : 0;
-        if (dwell >= rel_dwell) release_cell();
+        if (dwell > 0 && dwell >= rel_dwell) release_cell();
       end
       if (!(held && state == MODEL_TRACK && power() >= det_thr)) lock = 0;
       else if (power() >= det_thr * 1.125) lock = 1;

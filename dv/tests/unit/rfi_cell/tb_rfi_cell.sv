@@ -794,6 +794,40 @@ module tb;
     expect_true(locked_at > 0, "weak tone locks within 40000 symbols");
   endtask
 
+  // A weak tone with a short release dwell is acquired
+  //
+  // The weight starts at zero and needs some 50 to 90 symbols to pass the release threshold,
+  // so a release count from the first symbol would free every such pull-in. The count starts
+  // with the pull-in's 512th symbol. After the turn to v(n) the noise of v(n) can still take
+  // the weight below the threshold for the short dwell, so a freed cell is handed the bin
+  // again, as the scan would.
+  task automatic test_weak_short_dwell();
+    int locked_at;
+    int handovers;
+    int age;
+    start_test($sqrt(40.0 / 4096.0), 27.25 * BIN, 0.0, 0.02);
+    cfg.rfi_rel_dwell = 16'd32;
+    configure_model();
+    give_bin(27);
+    locked_at = -1;
+    handovers = 1;
+    age = 0;
+    for (int n = 0; n < 40000 && locked_at < 0; n++) begin
+      step();
+      age++;
+      if (lock) locked_at = symbol;
+      if (!busy) begin
+        $display("    %0d: freed after %0d symbols", symbol, age);
+        expect_true(age >= 512 + 32, "no release before the count starts");
+        give_bin(27);
+        handovers++;
+        age = 0;
+      end
+    end
+    $display("  release dwell 32: %0d handovers, lock at %0d", handovers, locked_at);
+    expect_true(locked_at > 0, "weak tone locks within 40000 symbols");
+  endtask
+
   // Detector across pauses and flushes of a pull-in
   //
   // A tone of amplitude 3.5 with the detection threshold at its maximum keeps the cell in
@@ -863,6 +897,7 @@ module tb;
       "run": test_run();
       "freeze": test_freeze();
       "weak": test_weak();
+      "weak_short_dwell": test_weak_short_dwell();
       "clip": test_clip();
       "cross_gear": test_cross_gear();
       "coast": test_coast();
@@ -876,7 +911,7 @@ module tb;
     report(name);
   endtask
 
-  localparam string TESTS[15] = '{
+  localparam string TESTS[16] = '{
       "pullin",
       "drift",
       "suppression",
@@ -888,6 +923,7 @@ module tb;
       "run",
       "freeze",
       "weak",
+      "weak_short_dwell",
       "clip",
       "cross_gear",
       "coast",
