@@ -207,11 +207,17 @@ Tone cancellation
     long run hands over nothing. A cell pulls in at a large step. In TRAIN
     and TRACK it adapts from the slicer error wherever the decision is safe,
     as the tracking gear does, until its weight first reaches the detection
-    threshold. A spurious handover therefore leaves a weight near zero that
-    adds nothing to the slicer input, and the cell is released once that
-    weight has stayed below the release threshold for the release dwell, long
-    before the pull-in timeout, so the scan can hand it a real tone sooner. A
-    weight that shows a tone turns to the canceller output for the rest of the
+    threshold. A spurious handover with no other tone uncancelled therefore
+    leaves a weight near zero that adds nothing to the slicer input. The
+    release count waits for the first settle window, because every pull-in
+    weight starts from zero and a weak tone needs up to a hundred symbols to
+    pass the release threshold. The cell is then released once its weight has
+    stayed below that threshold for the release dwell, long before the pull-in
+    timeout, so the scan can hand it a real tone sooner. An uncancelled tone
+    makes many slicer errors large, and the canceller output taken there can
+    carry an empty weight to the detection threshold. After that turn the
+    weight sits near the release threshold, and the stray rule or the timeout
+    ends the pull-in. A weight that shows a tone turns to the canceller output for the rest of the
     pull-in, because while a second tone is uncancelled many decisions are
     wrong, and the slicer error folds and holds products of the tones. A cell
     that turned back to the slicer error could grow on such a product and

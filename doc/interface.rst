@@ -987,14 +987,21 @@ moves to its tracking gear once its word has moved less than 2^11 LSB over a
 window of 512 symbols and \|w\|² is at least ``RFI_DET_THR``. In tracking the
 weight and the PLL adapt from e(n) when \|e(n)\| < A/4, and from v(n)
 otherwise, because a large error is likely a wrong decision. A pull-in in TRAIN
-and TRACK adapts the same way until \|w\|² first reaches ``RFI_DET_THR``, so a
-pull-in weight with no tone under it stays near zero and leaves v(n) as it is.
+and TRACK adapts the same way until \|w\|² first reaches ``RFI_DET_THR``.
 From then to the end of the pull-in it adapts from v(n), which stays unbiased
 however many decisions the uncancelled tones make wrong and holds none of the
 products that wrong decisions fold into e(n). That turn restarts the settle
-window. A pull-in in BLIND adapts from v(n) throughout (see below). A cell in
-either gear whose \|w\|² stays below ``RFI_REL_THR`` for ``RFI_REL_DWELL``
-consecutive symbols is freed (the release rule).
+window. A pull-in in BLIND adapts from v(n) throughout (see below).
+
+A cell in either gear whose \|w\|² stays below ``RFI_REL_THR`` for
+``RFI_REL_DWELL`` consecutive symbols is freed (the release rule). A pull-in
+weight starts from zero, so in pull-in the count starts with the 512th symbol
+after the handover or after the end of the last pause. The earliest release of
+a pull-in is therefore in its (511 + ``RFI_REL_DWELL``)th symbol. A value of 0
+in ``RFI_REL_DWELL`` acts as 1. You must keep ``RFI_REL_THR`` at or below
+``RFI_DET_THR``. Otherwise a weight between the two thresholds can move a
+cell to its tracking gear and hold its lock while the release count runs, and
+the relations of the thresholds given below do not hold.
 
 The weight update is w ← w (1 - 2^-LEAK) + 2^-MU · g(n) with
 g(n) = err(n) · exp(-jφ(n)). The PLL phase detector D = Im{g(n) · w*} is
@@ -1031,8 +1038,8 @@ While the front end reports a long run (``STATUS.RUN_FLAG``), a cell in
 pull-in holds its weight at zero, does not steer its PLL, and ends no settle
 window. It keeps its word and PLL integrator and resumes its pull-in from a
 zero weight once the flag clears. A pause restarts the release count of the
-pull-in. Its pull-in timeout and freeze count on, so a run flag that does not
-clear cannot hold a cell. A handover during a run starts the pull-in in that
+pull-in and its wait for the 512th symbol. Its pull-in timeout and freeze
+count on, so a run flag that does not clear cannot hold a cell. A handover during a run starts the pull-in in that
 paused condition. A cell in tracking keeps adapting during a run.
 
 In BLIND a cell in pull-in works beside the path. Its estimate is kept out of
@@ -1068,10 +1075,10 @@ within ``RFI_PHASE_THR`` (in 2^-12 rad). An update with \|w\|² below
 restart the count. The flag clears when \|w\|² drops below ``RFI_DET_THR`` and
 on every return to pull-in, so a weight that rises again must be confirmed
 again. The reported lock rises while the flag is set and \|w\|² reaches 9/8 of
-``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. The
-release rule frees the cell once its tone is gone (see Crossing gear for cells
-that coast), and a cell still in pull-in after ``RFI_PULLIN_TIMEOUT`` symbols
-of pull-in is freed.
+``RFI_DET_THR``, and falls as soon as \|w\|² drops below ``RFI_DET_THR``. In
+the tracking gear the release rule frees the cell once its tone is gone (see
+Crossing gear for cells that coast), and a cell still in pull-in after
+``RFI_PULLIN_TIMEOUT`` symbols of pull-in is freed.
 
 The reset values follow from the weight's noise floor at the tracking step.
 Without a tone the tracking weight is driven by the gradient's noise alone,
@@ -1094,17 +1101,29 @@ A tone 1 dB above ``RFI_DET_THR`` (\|w\|² of 40 LSB, above the 9/8 needed for
 the lock to rise) is locked within 40,000 symbols of its keying at the reset
 settings when the word handed over is within a quarter bin of it.
 
-The same thresholds serve the release rule in pull-in. Outside BLIND a pull-in
-without a tone takes e(n) on nearly every symbol, and its mean \|w\|² of
-2^-W_PULLIN · P is a few LSB at most while the MSE is below ``MSE_HANDOVER``.
-That is far below ``RFI_REL_THR``, and the weight does not reach
-``RFI_DET_THR``, where it would turn to v(n). A pull-in weight follows a tone that rotates at Ω
-rad per symbol against the cell's word at β / sqrt(Ω² + β²) of its amplitude,
-with β = 2^-(W_PULLIN+1). Within a quarter bin that is at least 0.79, so a tone
-at ``RFI_DET_THR`` holds the weight at 0.62 of that threshold (20 LSB) or more,
-and a tone 6 dB below the signal holds it above 70 LSB from half a bin away. In
-BLIND the pull-in noise of v(n) keeps the weight near ``RFI_REL_THR``, so the
-rule seldom frees a cell there.
+The same thresholds serve the release rule in pull-in. A pull-in weight follows
+a tone that rotates at Ω rad per symbol against the cell's word at
+β / sqrt(Ω² + β²) of its amplitude, with β = 2^-(W_PULLIN+1), and it needs
+about 1/β symbols to get there. Within a quarter bin that is at least 0.79, so
+a tone at ``RFI_DET_THR`` holds the weight at 0.62 of that threshold (20 LSB)
+or more once the count starts, and a tone 6 dB below the signal holds it above
+70 LSB from half a bin away.
+
+Outside BLIND, with no other tone uncancelled, a pull-in without a tone takes
+e(n) on nearly every symbol. Its mean \|w\|² of 2^-W_PULLIN · P is a few LSB at
+most while the MSE is below ``MSE_HANDOVER``, far below ``RFI_REL_THR``, so the
+cell is freed soon after the count starts. While a tone 6 dB below the signal
+is uncancelled, \|e\| reaches A/4 on about two thirds of the symbols, and the
+v(n) that the pull-in takes there holds its weight near 13 LSB. Such a weight
+can reach ``RFI_DET_THR`` and turn to v(n).
+
+After the turn, and in BLIND, a weight without a tone has a mean \|w\|² of
+2^-W_PULLIN · A²/2, which is 16 LSB at the reference level, as much as
+``RFI_REL_THR``. The release rule then seldom frees the cell, and the stray
+rule or the pull-in timeout ends its pull-in. The weight of a weak tone carries
+the same noise, so with ``RFI_REL_DWELL`` at a few tens of symbols the rule can
+free a pull-in on a tone at ``RFI_DET_THR``, and the tone is acquired from a
+later handover.
 
 Duplicates and crossing tones
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
