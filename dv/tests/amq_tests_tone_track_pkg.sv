@@ -15,6 +15,7 @@ package amq_tests_tone_track_pkg;
   import amq_test_lib_pkg::*;
   import amq_tests_tone_pkg::*;
   import amq_tests_tone_corner_pkg::*;
+  import amq_tests_loops_pkg::*;
 
   // Symbols from the entry into TRACK to the keying
   localparam int TRACK_DWELL = 11_000;
@@ -31,6 +32,13 @@ package amq_tests_tone_track_pkg;
   localparam real DRAW_HIGH_MIN = 32.0e6;
   localparam real DRAW_HIGH_MAX = 60.0e6;
   localparam int unsigned DRAW_STREAM = 11;
+
+  // Long run under uncancelled tones
+  localparam logic [31:0] CTRL_TONES_OFF = 32'h0000_0018;
+  localparam int RUN_LENGTH = 1024;
+  localparam int RUN_SETTLED = 256;
+  localparam int RUN_POLL = 16;
+  localparam int UNCANCELLED_DWELL = 4096;
 
   class tone_track_bench extends tone_corner_bench;
     real level;
@@ -431,6 +439,88 @@ package amq_tests_tone_track_pkg;
       two_tones(low_hz, high_hz);
     endtask
 
+    // A 1,024-symbol run at +1 under uncancelled tones 6 dB below the signal
+    //
+    // The tone cells and the scan are off, so the tones stay on the decisions and break the
+    // run's flag into short pieces. Tones 6 dB down turn no +1 into -1, so the flag is
+    // one-sided from the 128th symbol of the run on, no rise after that is a swing, and the
+    // gaps of the flag inside the run are far shorter than the hold-off. From RUN_SETTLED
+    // symbols into the run to its end, STATUS.RUN_FLAG must therefore read 1 at every poll,
+    // and the taps and the level must not move.
+    task run_under_tones(real corner, real first_hz, real second_hz);
+      bit ready;
+      logic [31:0] status;
+      taps_t early;
+      taps_t late;
+      longint at_symbol;
+      longint run_start = -1;
+      int polls = 0;
+      int clear_polls = 0;
+      longint first_clear = -1;
+      ready = prepare("10m", 0.0, corner);
+      if (!ready) return;
+      fork
+        follow_phase();
+      join_none
+      link_up();
+      if (track_cycle < 0) return;
+      write_ok(env, REG_BLW_CORNER, blw_corner_setting(corner));
+      wait_polled(TRACK_DWELL);
+      refresh_coefficients();
+      read_ok(env, REG_LEVEL, status);
+      level = real'(status[LEVEL_W-1:0]) / (2.0 ** LEVEL_FRAC);
+
+      // Key the tones with the cells and the scan off
+      write_ok(env, REG_CTRL, CTRL_RESET_VALUE & ~CTRL_TONES_OFF);
+      env.note("CTRL.RFI_EN and CTRL.ACQ_EN cleared");
+      void'(key_half_level(first_hz, 0.0));
+      if (second_hz > 0.0) void'(key_half_level(second_hz, 0.0));
+      env.wait_cycles(UNCANCELLED_DWELL);
+      note_status();
+
+      // Inject the run and find its first held symbol at the ADC
+      at_symbol = env.plant.tx.symbols_sent() + 16;
+      env.plant.tx.inject_run(at_symbol, RUN_LENGTH, 1);
+      while (run_start < 0) begin
+        env.wait_cycles(1);
+        if (env.plant.truth_index(env.cycle() - 1) >= at_symbol &&
+            env.plant.truth_symbol(env.cycle() - 1) == 1)
+          run_start = env.cycle() - 1;
+      end
+      env.note($sformatf("run of %0d symbols at +1 from cycle %0d", RUN_LENGTH, run_start));
+
+      // Poll the flag from RUN_SETTLED symbols on to the end of the run
+      env.wait_cycles(RUN_SETTLED);
+      amq_loops_tests::capture_taps(env, early);
+      while (env.cycle() - run_start < longint'(RUN_LENGTH)) begin
+        read_ok(env, REG_STATUS, status);
+        polls++;
+        if (!status[STATUS_RUN_FLAG]) begin
+          clear_polls++;
+          if (first_clear < 0) first_clear = env.apb.setup_cycle - run_start;
+        end
+        env.wait_cycles(RUN_POLL);
+      end
+      amq_loops_tests::capture_taps(env, late);
+      env.note($sformatf(
+               "RUN_FLAG clear at %0d of %0d polls from symbol %0d of the run to its end",
+               clear_polls,
+               polls,
+               RUN_SETTLED
+               ));
+      if (clear_polls != 0)
+        env.error($sformatf(
+                  "the run was not reported at %0d of %0d polls, the first %0d symbols into it",
+                  clear_polls,
+                  polls,
+                  first_clear
+                  ));
+      if (!amq_loops_tests::same_taps(early, late))
+        env.error("taps or level changed inside the run");
+      if (env.plant.tx.runs_sent != 1) env.error("the long run was not sent");
+      note_status();
+    endtask
+
     // Name of a low-tone case: tone_track_low_<kHz>k
     function bit low_tone_name(string name, output real hz);
       string prefix = "tone_track_low_";
@@ -449,6 +539,8 @@ package amq_tests_tone_track_pkg;
         "tone_track_removed_30mk": removed_spurious();
         "tone_track_two_100m": two_tones(13.25e6, 32.03e6);
         "tone_track_two_100m_draw": two_tones_drawn();
+        "tone_track_run_two": run_under_tones(TRANSFORMER_NOMINAL_HZ, 2.5e6, 5.0e6);
+        "tone_track_run_one_c200k": run_under_tones(200.0e3, 4.0e6, 0.0);
         default: begin
           found = low_tone_name(name, hz);
           if (found) low_tone(hz);
