@@ -132,13 +132,16 @@ Offset and baseline wander
     for a few symbols in every period, and with the hold-off reloaded on every
     flag the equalizer and the scan would stay held until the MSE alarm
     retrains the link. A tone 6 dB below the signal turns no -1 decision into
-    +1, so its flags last a few cycles, while a run, or wander that the
-    estimator leaves, holds the flag for tens of cycles or more. A short flag
-    that comes back within four hold-offs of the last one, with no flag of 32
-    cycles in that time, is therefore a swing, and it ends the report until
-    the flags stay away that long or one lasts 32 cycles. Four hold-offs
-    outlast a scan and its rest, so a tone that raises the flag only now and
-    then still cannot hold the scan. The corner register must match the
+    +1, so a run under such tones never shows the opposite outer level, while
+    the same tones on live data show it within a tone period. A short flag
+    that comes back within four hold-offs of the end of the last hold-off,
+    with no flag of 32 cycles in that time and a decision of the opposite
+    level in the last 128 symbols, is therefore a swing, and it ends the
+    report. The flag's length and spacing alone cannot decide this, because
+    uncancelled tones also break a real run into short flags. The window
+    starts where the scan restarts its rest, so a scan and its rest that are
+    shorter than four hold-offs finish before a tone that raises the flag
+    only now and then is reported again. The corner register must match the
     transformer. At a corner twice the programmed one the prediction misses
     part of a long run's wander, and the tone cells lose 10 dB or more of
     their suppression across the run.
@@ -355,6 +358,9 @@ Tests                          Stimulus                                        P
 ``tone_target_*``              the interference target, also at a quarter of   25 dB for each tone within 40,000
                                the symbol rate and halfway between bins at     symbols
                                ±200 ppm
+``tone_track_run_*``           cells and scan off, -6 dB tones at 2.5 and      ``STATUS.RUN_FLAG`` set at every poll
+                               5.0 MHz, or one at 4 MHz with a 200 kHz         from the 256th symbol of the run to its
+                               corner, then a 1,024-symbol run at +1 in TRACK  end, taps and level unchanged
 =============================  ==============================================  ==========================================
 
 The crossing window is the one that the interface specification states: it

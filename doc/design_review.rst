@@ -190,6 +190,16 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - Two tones that cross at 5 kHz/ms between them, or one still and one at 20 kHz/ms, stay within ``RFI_DUP_DIST`` far longer than ``RFI_DUP_DWELL``, so the duplicate rule frees a cell mid-crossing. The remaining weight cannot follow both tones once they separate, and 7 to 9,695 decisions are wrong until a scan hands the second tone back. At 20 kHz/ms each way the two narrow PLLs read each other's beat near the centre and merge, with the same result.
      - Each cell measures the slope of its word over 2^16 tracking symbols. Two tracking cells with valid slopes coast from ``RFI_CROSS.DISTANCE``/4 apart until they are ``RFI_CROSS.DISTANCE``/2 apart, and a coasting cell holds its PLL and turns its frequency by its slope. The duplicate rule waits for a predicted travel of 4 · ``RFI_DUP_DIST`` (at most 16 dwells), and the release count holds within 4 · ``RFI_DUP_DIST``. A tone removed at the crossing is released by its weight, later than the duplicate dwell.
      - ``top/tone_cross_*``, ``top/tone_crossing``, ``top/tone_duplicate``. A crossing at 5 kHz/ms is outside the operating conditions of the specification, and two of its seeds (``top/tone_cross_slow_s4``, ``_s5``) still miss the crossing check.
+   * - R23
+     - high
+     - Two uncancelled tones 6 dB under the signal (2.5 and 5.0 MHz), or one at 4 MHz at the 200 kHz corner, and a 1,024-symbol run at +1. The tones break the run's flag into pieces of 1 to 29 cycles that come back every 30 to 50 cycles, never 32 cycles long, so every rise after the first is taken as a tone swing and nearly all of the run goes unreported while the equalizer adapts on it. A slow mean of the decisions over 2^7 symbols does not separate the cases, because a 0.6 MHz tone just after keying holds it at up to 0.41 and the run at 0.45 to 0.6.
+     - A rise is a swing only while a decision of the level opposite to the flag's sign has been made in the last 128 valid symbols, and the swing ends when the flag is set while no such decision has been made. A run of one level never shows the opposite level under tones 6 dB down, and live data under the low tones shows it within 80 symbols of every flag.
+     - ``top/tone_track_run_two``, ``top/tone_track_run_one_c200k``, ``top/tone_track_low_*``
+   * - R24
+     - medium
+     - A tone whose flags come back slightly more than 4 · ``RUN_HOLDOFF`` after the last flag. The swing window was measured from the drop of the flag, while the scan needs the hold-off, ``ACQ_REST`` and its dwells after it (3,072 plus the hold-off at the reset values), so every such flag was reported and dropped the scan in progress.
+     - The window runs for 4 · ``RUN_HOLDOFF`` cycles from the end of the hold-off, reported or not, and the specification requires ``ACQ_REST`` plus the scan to be below 4 · ``RUN_HOLDOFF``.
+     - ``top/tone_track_low_*`` and ``top/loops_long_run_*`` still pass. No test sets a flag gap between four and five hold-offs.
 
 Changes from measured cases
 ---------------------------

@@ -707,26 +707,60 @@ estimator keeps its gear.
 An uncancelled tone below about 2 MHz pushes the decisions to one side for a
 few symbols in each of its periods. It raises the flag again and again, and
 the reloaded hold-off would keep a run reported for as long as the tone
-lasts, with the equalizer frozen and the scan held. A flag that stays set for
-32 cycles or more is a long flag. A rise of the flag is a tone swing when the
-flag has been clear for more than 16 and at most 4 · ``RUN_HOLDOFF`` cycles
-and no long flag has ended within the last 4 · ``RUN_HOLDOFF`` cycles. From a
-swing on, no run is reported until the flag has been clear for
-4 · ``RUN_HOLDOFF`` cycles in a row or has been set for 32 cycles. A flag set
-that long is reported from its 33rd cycle, and its hold-off follows as usual.
-With ``RUN_HOLDOFF`` at 0 no rise is a swing.
+lasts, with the equalizer frozen and the scan held. The detector therefore
+takes some rises of the flag as tone swings, which report no run. It uses
+the following terms:
+
+- A flag that stays set for 32 cycles is a long flag.
+- The hold-off of a flag runs whether or not the run is reported.
+- The swing window is open for 4 · ``RUN_HOLDOFF`` cycles after the last
+  cycle in which the flag is set or its hold-off runs. It uses the current
+  value of the register in every cycle.
+- The flag is one-sided when no decision of the level opposite to the sign of
+  r (-1 for r > 0, +1 for r < 0) has been made in the last 128 valid symbols,
+  counting the symbol that set it.
+
+A rise of the flag is a tone swing when the flag has been clear for more than
+16 cycles before it, the swing window is open, no long flag has ended within
+the last 4 · ``RUN_HOLDOFF`` cycles and the flag is not one-sided. From a
+swing on, no run is reported until one of the following happens, after which
+the pending flag or hold-off is reported as usual:
+
+- The flag has been set for 32 cycles. The run is reported from its 33rd
+  cycle, which for a flag of exactly 32 cycles is the first cycle of its
+  hold-off.
+- The flag is set while it is one-sided.
+- The swing window closes with the flag clear and no hold-off running.
+
+Other rises neither start nor end a swing. Reset and every
+re-initialization clear r, the flag, the hold-off and the swing, close the
+swing window, restart the symbol counts of both outer levels at 0 and forget
+every long flag, so the first rise after them is reported. The counts of the flag
+and of the window are in cycles, and the 128 symbols of the one-sided test
+are valid symbols. With ``RUN_HOLDOFF`` at 0 the window never opens, and no
+rise is a swing.
 
 The limits come from the patterns that raise the flag. A tone 6 dB below the
-signal turns no -1 decision into +1, so it holds the flag for a few cycles
-near its crests only, and it raises the flag again after one or a few of its
-periods, not in every one. A run of one level holds the flag from about its
-16th symbol to its end, and so does wander that the BLW estimator leaves (with
-a wrong ``BLW_CORNER``, for example) for tens of cycles at a time. One long
-flag therefore keeps every flag of the next four hold-offs reported, as for
-a run. A wrong decision inside a run clears the flag for a few cycles only.
-Four hold-offs (4,096 symbols at the reset value) are longer than a scan and
-its rest (3,072 symbols at the reset values), so a tone that raises the flag
-at least once per scan holds the scan at its first flag only.
+signal turns no -1 decision into +1, so a run of one level under one or two
+such tones never shows the opposite level, while the same tones on live
+data leave a decision of each outer level within about 80 symbols of every
+flag from 0.6 MHz up. The flag alone cannot tell the two apart, because
+uncancelled tones break a run into flags of a few to 30 cycles that come
+back every 30 to 50 cycles. A run is therefore reported from the first flag
+after its first 128 symbols at the latest, and the gaps of its flag are far
+shorter than the hold-off. A run without tones holds the flag from about its 16th symbol
+to its end, and so does wander that the BLW estimator leaves (with a wrong
+``BLW_CORNER``, for example) for tens of cycles at a time. One long flag keeps
+every flag of the next four hold-offs reported. A wrong decision inside a run
+clears the flag for a few cycles only.
+
+The window starts at the end of the hold-off because the scan restarts its
+rest only once a report ends. A tone whose flags come back later than the
+window has reported a run again, and that drops a scan in progress. You must
+therefore keep ``ACQ_REST`` plus the scan (1,024 · 2^``ACQ_CFG.AVERAGE``
+symbols) below 4 · ``RUN_HOLDOFF``, so that a tone that raises the flag once
+per scan holds the scan at its first flag only. The reset values give
+3,072 against 4,096 cycles.
 
 Power policy
 ------------

@@ -75,16 +75,48 @@ module amq_fe_run
     else if (holdoff_running) holdoff_count <= holdoff_count - 16'd1;
   end
 
+  // Count the symbols since the last decision of each outer level
+  //
+  // Inside a run at one level the decisions never reach the other outer level, even with
+  // tones 6 dB under the signal on them, while a tone on live data leaves a decision of the
+  // other level in every period. The flag alone does not tell them apart, because uncancelled
+  // tones break a run into short flags much like their own swings.
+  localparam int ONE_SIDED = 128;
+  localparam int SIDE_W = $clog2(ONE_SIDED + 1);
+
+  logic [SIDE_W-1:0] since_minus;
+  logic [SIDE_W-1:0] since_plus;
+  logic              one_sided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      since_minus <= '0;
+      since_plus  <= '0;
+    end else if (symbol_valid) begin
+      if (symbol == SYM_NEG) since_minus <= '0;
+      else if (since_minus < SIDE_W'(ONE_SIDED)) since_minus <= since_minus + 1'b1;
+      if (symbol == SYM_POS) since_plus <= '0;
+      else if (since_plus < SIDE_W'(ONE_SIDED)) since_plus <= since_plus + 1'b1;
+    end
+  end
+
+  assign one_sided = mean[MEAN_W-1] ? (since_plus == SIDE_W'(ONE_SIDED)) :
+      (since_minus == SIDE_W'(ONE_SIDED));
+
   // Time the flag high and low
   logic [    LONG_W-1:0] high_count;
-  logic [   QUIET_W-1:0] low_count;
+  logic [    LONG_W-1:0] low_count;
   logic [   QUIET_W-1:0] long_age;
+  logic [   QUIET_W-1:0] quiet_count;
   logic [   QUIET_W-1:0] swing_window;
   logic                  long_flag;
   logic                  long_recent;
+  logic                  pending;
+  logic                  window_open;
 
   assign long_flag = (high_count == LONG_W'(LONG_FLAG));
   assign swing_window = {run_holdoff, 2'b00};
+  assign pending = run_flag || (holdoff_count != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) high_count <= '0;
@@ -95,7 +127,7 @@ module amq_fe_run
   always_ff @(posedge clk) begin
     if (!rst_n || init) low_count <= '0;
     else if (run_flag) low_count <= '0;
-    else if (low_count < swing_window) low_count <= low_count + 1'b1;
+    else if (low_count < LONG_W'(SHORT_GAP)) low_count <= low_count + 1'b1;
   end
 
   // Age the last long flag
@@ -112,25 +144,44 @@ module amq_fe_run
     end
   end
 
+  // Open the swing window at the end of every hold-off
+  //
+  // The window runs from the end of the hold-off, reported or not, rather than from the drop
+  // of the flag. A scan restarts only once the report ends, so its rest and its dwells must fit
+  // in the window that follows.
+  always_ff @(posedge clk) begin
+    if (!rst_n || init) begin
+      window_open <= 1'b0;
+      quiet_count <= '0;
+    end else if (pending) begin
+      window_open <= (swing_window != '0);
+      quiet_count <= '0;
+    end else if (window_open) begin
+      window_open <= (quiet_count + 1'b1) < swing_window;
+      quiet_count <= quiet_count + 1'b1;
+    end
+  end
+
   // Recognize the periodic swings of a low tone
   //
   // An uncancelled tone below about 2 MHz pushes the decisions to one side for a few symbols
   // in each of its periods, and every rise would reload the hold-off. A short flag that rises
-  // again within four hold-offs, with no long flag in that time, is taken as such a swing and
-  // reports no run until the flag stays clear that long or stays up long enough to be a run.
+  // again inside the window, with no long flag in that time and a decision of the other side
+  // in the last 128 symbols, is taken as such a swing. It reports no run until the window
+  // closes, the flag stays up one-sided or the flag becomes long.
   logic swing;
   logic swing_rise;
 
-  assign swing_rise = flag_rise && !long_recent && (low_count >= QUIET_W'(SHORT_GAP)) &&
-      (low_count < swing_window);
+  assign swing_rise = flag_rise && window_open && !long_recent && !one_sided &&
+      (low_count >= LONG_W'(SHORT_GAP));
 
   always_ff @(posedge clk) begin
     if (!rst_n || init) swing <= 1'b0;
     else if (swing_rise) swing <= 1'b1;
-    else if (run_flag && long_flag) swing <= 1'b0;
-    else if (!run_flag && (low_count >= swing_window)) swing <= 1'b0;
+    else if (run_flag && (long_flag || one_sided)) swing <= 1'b0;
+    else if (!pending && !window_open) swing <= 1'b0;
   end
 
-  assign run_active = !swing && (run_flag || (holdoff_count != '0));
+  assign run_active = !swing && pending;
 
 endmodule
