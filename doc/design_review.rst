@@ -5,9 +5,11 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported only faults that they could
 show. A second reading of the plan against the requirements added the cases
 S1 to S5, and a second review round after the first measurements added the
-rows from R15 on. Every fault below was fixed in the design, and the last
-column names the test or run that covers it. A case whose covering test does not pass yet
-is in the known-issues list of the README.
+rows from R15 on. A review of the changes of a later round, which worked cases
+through the changed rules of the specification, added R23 to R30. Every fault
+below was fixed in the design unless its row says why not, and the last column
+names the test or run that covers it. A case whose covering test does not pass
+yet is in the known-issues list of the README.
 
 .. list-table::
    :header-rows: 1
@@ -200,6 +202,36 @@ below cover those changes. R16 replaces S4, and S7 extends S5.
      - A tone whose flags come back slightly more than 4 · ``RUN_HOLDOFF`` after the last flag. The swing window was measured from the drop of the flag, while the scan needs the hold-off, ``ACQ_REST`` and its dwells after it (3,072 plus the hold-off at the reset values), so every such flag was reported and dropped the scan in progress.
      - The window runs for 4 · ``RUN_HOLDOFF`` cycles from the end of the hold-off, reported or not, and the specification requires ``ACQ_REST`` plus the scan to be below 4 · ``RUN_HOLDOFF``.
      - ``top/tone_track_low_*`` and ``top/loops_long_run_*`` still pass. No test sets a flag gap between four and five hold-offs.
+   * - R25
+     - medium
+     - A weak tone (\|w\|² of 40 LSB, a quarter to half a bin off) handed to a cell with ``RFI_REL_DWELL`` at 45 or less. The release count ran from the first symbol of the pull-in, when w = 0, and the weight first passes ``RFI_REL_THR`` only after 46 to 88 symbols, so the cell was freed before it could grow and the tone was handed over again on every scan. A dwell of 0 freed every handover at once.
+     - The release count of a pull-in starts at its 512th symbol, counted from the handover or the end of the last pause, a dwell of 0 acts as 1, and the specification requires ``RFI_REL_THR`` at or below ``RFI_DET_THR``.
+     - ``rfi_cell/weak_short_dwell``
+   * - R26
+     - medium
+     - An empty pull-in after the turn to v(n), or one handed a fold bin while a -6 dB tone is still uncancelled. Its weight sits near ``RFI_REL_THR`` on the noise of v(n), so the release rule almost never frees it, and the stray rule or the pull-in timeout ends it after 2,100 to 16,384 symbols.
+     - None in the design. Skipping the symbols with \|e\| of A/4 or more before the turn kept a -6 dB tone 0.4 bin off from growing its weight within 16,384 symbols, and a release against ``RFI_DET_THR`` after the turn frees almost no empty pull-in either. The specification states what holds. Such a pull-in adds only its small weight to v(n), so the decisions stay right.
+     - ``top/tone_track_removed_30mk*``, in the known-issues list of the README
+   * - R27
+     - medium
+     - T1L: a ``FREEZE`` write, then a software tap write accepted in the next frame while an update from an earlier strobe is still in flight. If only updates that land in the access phase of the freeze were dropped, the late update would overwrite the written tap.
+     - No fault. An update that lands after the access phase meets ``CTRL.FREEZE`` at 1 and is dropped as well, so the freeze drops the update in flight as the specification states. This round added the access phase itself.
+     - ``t1l/meet_equalizer_request``, ``t1l/plan_meet_freeze_update``, ``t1l/plan_meet_restart_update``
+   * - R28
+     - low
+     - The bound of the settled link left out the cycle of each prune step and the cycle in which its timing hold starts, so the policy could end up to 10 symbols after the stated 180,364.
+     - The bound counts both cycles per step (180,374 with the reset values).
+     - The specification, section Settled link. No test measures the bound itself.
+   * - R29
+     - low
+     - T1L preset scale at a mean of exactly 135.75 or 271.5: the words "nearest power of two" and the stated range disagree at the edges.
+     - The specification gives the comparisons that decide s, which are those of the design.
+     - The specification, section Equalizer
+   * - R30
+     - low
+     - After saturated samples the wider MSE average can hold the port at 0xFFFF for up to 532 symbols longer than before, four times in a BLIND round.
+     - None needed. The 2,128 symbols fit in the 39,198 that the startup schedule leaves.
+     - ``top/startup_*``
 
 Changes from measured cases
 ---------------------------
