@@ -188,7 +188,8 @@ Tone frequency
     A cell acquires a tone between half a bin and 63.5 bins (0.49 MHz to
     62.0 MHz), where the scan hands over a word within half a bin of the tone
     (see Tone acquisition). A tone from 62.0 MHz to half the symbol rate is
-    handed over, if at all, as a bin far from it, and no cell cancels it. The
+    handed over, if at all, as the top bin or a bin far from it. A pull-in
+    from the top bin can reach it, but no cell is sure to cancel it. The
     decisions that it makes wrong are right again within the 40,000 symbols of
     the interference target, or the MSE alarm retrains the link, which then
     locks again with the tone present.
