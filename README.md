@@ -70,7 +70,8 @@ The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`)
 - Front end with offset removal, AGC with window, dead bands and clip limit,
   signal detect referred to the line, gain compensation of every AGC step after
   lock, a baseline-wander predictor from the decisions with an adaptive gain
-  and trim, and a long-run detector.
+  and trim, and a long-run detector that tells the swings of a low tone from
+  a run.
 - 16-tap transposed FFE with 14-bit coefficients, per-tap power-down with
   operand isolation, preset load per cable class, and one time-shared LMS
   engine with squash of updates in flight.
@@ -78,12 +79,14 @@ The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`)
   adaptive-threshold slicer, error, erasure with a guard window, MSE estimate
   and MLT-3 decoding.
 - Mueller-Müller timing recovery on the samples before the FFE with an
-  amplitude-proportional bias, two gears, a one-code phase-step limiter, a hold
+  amplitude-proportional bias, two gears, a tracking gear that skips symbols
+  of large slicer error, a one-code phase-step limiter, a hold
   that keeps the frequency turning, and a reset walk of `pi_code` to 0.
 - Two tone cells (NCO, interpolated sine table, leaky complex LMS weight,
   second-order PLL with a narrow crossing gear driven by a learned drift, and a
-  coast on the measured slope of the word through the centre of a crossing)
-  and a 64-bin windowed Goertzel scan, whitened against the
+  coast on the measured slope of the word through the centre of a crossing, a
+  pull-in that adds nothing to the slicer input until its weight shows a tone,
+  and the release of an empty pull-in) and a 64-bin windowed Goertzel scan, whitened against the
   MLT-3 spectrum, that hands tones to free cells.
 - Sequencer with IDLE, AGC, BLIND, TRAIN, TRACK and MANUAL, preset retries,
   retrain on an MSE alarm, a decision activity and MLT-3 order check,
@@ -106,7 +109,7 @@ same figures.
 | Latency constant in every mode | exactly 12 cycles on every checked decision, in TRAIN, TRACK, before and after decimation, in every pruning state and after a failed prune step | `make test`: scoreboard of every top-level test, `top/loops_latency`, `top/latency_prune` |
 | Converged MSE within 1 dB of the 16/10-tap MMSE bound, 100 m | -23.82 dB against a bound of -23.98 dB (0.16 dB over) with every tap live; -23.76 dB against -23.94 dB (0.18 dB over) after the prune policy has ended with 23 of 26 taps live | `make test`: `top/accuracy_100m`, `top/power_accuracy_100m` |
 | SER below 1e-5 over 2,000,000 symbols, 100 m | 0 errors in 2,000,000 symbols at +200 ppm, transformer at 100 kHz, both before the policy ends and after it, with 23 taps live | `make test`: `top/ser_100m`, `top/power_ser_100m` |
-| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 35.6 to 43.1 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm | `make test`: `top/tone_target_*` |
+| Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 32.9 to 43.3 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. Keyed 11,000 symbols into TRACK: one tone from 0.6 to 1.74 MHz on 10 m at +200 ppm, 40.5 to 42.8 dB on all 11 runs, and two tones on 100 m at +200 ppm, 34.1 to 39.7 dB for each tone on all 16 runs, with the sampling phase moved by at most 0.11 symbol and every decision right after cancellation. After a locked tone is removed on 30 m, every decision is right from the end of its release on all 6 runs | `make test`: `top/tone_target_*`, `top/tone_track_low_*`, `top/tone_track_two_100m*`, `top/tone_track_removed_30mk*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 69 runs locks, in 14,900 to 24,169 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m at +200 ppm and amplitude 105 % (eight seeds), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 21,625, 90 m loss variant 24,169, 80 m 22,856, 65 m 17,925, 50 m 18,071, 30 m loss variant 17,376, 10 m 17,650, 1 m 17,761. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
 | 8 ns at the ASAP7 slow corner | 77,454 cells, 10,242.0 um², worst setup slack +1,039.8 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
@@ -202,8 +205,8 @@ stay in the suites and in the known-issues list.
 
 | Limitation | Reason | Recovery, measured |
 | --- | --- | --- |
-| Far-end amplitude step in TRACK on 100 m beyond -0.8 dB or +1.2 dB (`top/loops_amplitude_step_100m_p3`, `_m3`, `_m1p5`) | Decisions survive -0.8 dB to +1.2 dB on 100 m (specification, Operating conditions). Beyond that the DFE taps, whose magnitudes add up to about 1.6 times the level there, leave the scaling error of their sum until they follow. | Decisions right again 60,943 (+3 dB), 48,787 (-3 dB) and 2,526 (-1.5 dB) symbols after the step, with no retrain, against the stated 491,520 (three time constants of the DFE taps). `make test`: `top/loops_amplitude_recovery_100m_*` |
-| Two tones crossing at 5 kHz/ms (`top/tone_cross_slow_s4`, `_s5`) | The crossing gear is built for relative sweeps of 20 kHz/ms and more (specification, Operating conditions). At 5 kHz/ms the coast lasts about 1.5 million symbols, and the error of the measured slopes carries the words off their tones. | Seed 4524: 6 wrong decisions inside the window, both tones at 27.0 dB or more at every point checked outside it and at 37.3 dB where it ends. Seed 4525: no wrong decision, both tones at 24.7 and 24.2 dB at the two points just before the window and at 38.9 dB where it ends. `make test`: `top/tone_cross_slow_s4`, `_s5` |
+| Far-end amplitude step in TRACK on 100 m beyond -0.8 dB or +1.2 dB (`top/loops_amplitude_step_100m_p3`, `_m3`, `_m1p5`) | Decisions survive -0.8 dB to +1.2 dB on 100 m (specification, Operating conditions). Beyond that the DFE taps, whose magnitudes add up to about 1.6 times the level there, leave the scaling error of their sum until they follow. | Decisions right again 33,844 (+3 dB), 34,355 (-3 dB) and 2,526 (-1.5 dB) symbols after the step, with no retrain, against the stated 491,520 (three time constants of the DFE taps). `make test`: `top/loops_amplitude_recovery_100m_*` |
+| Two tones crossing at 5 kHz/ms (`top/tone_cross_slow_s4`, `_s5`) | The crossing gear is built for relative sweeps of 20 kHz/ms and more (specification, Operating conditions). At 5 kHz/ms the coast lasts about 1.5 million symbols, and the error of the measured slopes carries the words off their tones. | Seed 4524: 12 wrong decisions inside the window, both tones at 26.9 dB or more at every point checked outside it and at 37.3 dB where it ends. Seed 4525: no wrong decision, both tones down to 20.4 dB at six points near the window and at 38.9 dB where it ends. `make test`: `top/tone_cross_slow_s4`, `_s5` |
 | Tone at 62.45 MHz, just below half the symbol rate (`top/nyquist_tone`) | A cell acquires tones from 0.49 MHz to 62.0 MHz, half a bin above the top bin of the scan (specification, Operating conditions). A tone from 62.0 MHz to half the symbol rate, or below 0.49 MHz, is still in band, so the interference target is missed there. The tests cover tones from 0.5 MHz up. | Retrain 65,671 symbols after the tone is keyed, when the alarm count reaches 65,536, lock again 45,906 symbols later against the stated 250,000, and no wrong decision and no second retrain in the 65,536 symbols after it. `make test`: `top/nyquist_tone_recovery` |
 
 The specification states when the phase and the MSE of a link have settled
@@ -221,10 +224,10 @@ the requirements that a listed test misses is named in its row.
 
 | Item | Reason |
 | --- | --- |
-| `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525, below the relative sweep that the crossing gear is built for. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over the coast the words drift up to 1,800 LSB off their tones, so the suppression falls to about 5 dB inside the window and 6 decisions are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so both tones are 24.7 and 24.2 dB down at 78.0 and 77.9 kHz apart, just before the window. The other 38 crossing lines pass. |
+| `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525, below the relative sweep that the crossing gear is built for. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over the coast the words drift up to 1,800 LSB off their tones, so 12 decisions inside the window are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so both tones are 20.4 dB down at 78.0 kHz apart, just before the window. The other 38 crossing lines pass. |
 | `top/nyquist_tone` | A tone at 62.45 MHz, just below half the symbol rate, on 10 m in TRACK, above the range in which a cell acquires. No cell word passes half the symbol rate, as the test checks, but no cell reports lock within 60,000 symbols, because the scan hands over bins far from the tone (about 7.8 and 45 MHz) and the cells are freed again. The test passed with the tracking proportional shift of the timing loop at 9. At 9 the loop is damped only to about 0.35 on 1 m, where the detector slope is lowest, so a weak tone (`top/tone_weak`) and an amplitude-modulated tone (`top/tone_am_bursts_s2`) fail to lock, and the reset value is 8. The same test on a second seed passes. This misses the interference target for a tone between 62.0 MHz and half the symbol rate. |
-| `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m, outside the change that decisions survive there. The DFE taps add up to about 1.6 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error until the taps follow. 7,821 decisions are wrong in the 40,000 symbols after +3 dB, 10,149 after -3 dB and 6 after -1.5 dB, and after +3 dB the scan hands 4 spurious bins to the cells. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
-| `top/startup_20m_0`, `_30mk_p200_s2`, `_50m_m200_s2`, `_50m_m200_s3`, `_50m_p200_s3`, `_65m_p200`, `_80m_m200` | The settled slicer MSE is above the tolerance of the specification's settled link, by 1.26 dB on 20 m (3 taps live), 0.86 and 0.69 dB on 65 m and 80 m, 0.77 dB on the third 50 m seed at +200 ppm, and 0.16, 0.08 and 0.03 dB on the others. In the window after lock these runs were 1.1 to 7.5 dB above the bound, and the tolerance assumes an equalizer that has reached the bound when the prune policy measures its reference. Every decision is right. |
+| `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m, outside the change that decisions survive there. The DFE taps add up to about 1.6 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error until the taps follow. 4,016 decisions are wrong in the 40,000 symbols after +3 dB, 2,344 after -3 dB and 6 after -1.5 dB, and after +3 dB the scan hands 2 spurious bins to the cells. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
+| `top/startup_20m_0`, `_30mk_p200_s2`, `_50m_m200_s2`, `_50m_m200_s3`, `_50m_p200_s3`, `_65m_p200`, `_80m_m200` | The settled slicer MSE is above the tolerance of the specification's settled link, by 1.26 dB on 20 m (3 taps live), 0.90 and 0.69 dB on 65 m and 80 m, 0.77 dB on the third 50 m seed at +200 ppm, and 0.16, 0.08 and 0.03 dB on the others. In the window after lock these runs were 1.1 to 7.5 dB above the bound, and the tolerance assumes an equalizer that has reached the bound when the prune policy measures its reference. Every decision is right. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
 
