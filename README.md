@@ -112,8 +112,8 @@ same figures.
 | Two drifting tones each suppressed by 25 dB within 40,000 symbols, 10 m and 100 m | 32.9 to 43.3 dB for each tone on all 16 runs: 10 m and 100 m with at least five seeds each, a tone at a quarter of the symbol rate, and acquisition at -200 and +200 ppm. Keyed 11,000 symbols into TRACK: one tone from 0.6 to 1.74 MHz on 10 m at +200 ppm, 40.5 to 42.8 dB on all 11 runs, and two tones on 100 m at +200 ppm, 34.1 to 39.7 dB for each tone on all 16 runs, with the sampling phase moved by at most 0.11 symbol and every decision right after cancellation. After a locked tone is removed on 30 m, every decision is right from the end of its release on all 6 runs | `make test`: `top/tone_target_*`, `top/tone_track_low_*`, `top/tone_track_two_100m*`, `top/tone_track_removed_30mk*` |
 | Lock within 250,000 symbols, 1 m to 100 m, ±200 ppm | every one of 69 runs locks, in 14,900 to 24,169 symbols: 100 m at ±200 ppm with amplitude 95 % and 105 % (five seeds per corner), 1 m at +200 ppm and amplitude 105 % (eight seeds), 1 m, 10 m, 50 m and both loss variants at ±200 ppm (three seeds each), and one run on each other cable. Worst per cable: 100 m 21,625, 90 m loss variant 24,169, 80 m 22,856, 65 m 17,925, 50 m 18,071, 30 m loss variant 17,376, 10 m 17,650, 1 m 17,761. The startup schedule's worst case is 210,802 symbols | `make test`: `top/startup_*` |
 | At most 9 of 26 taps live and coefficient updates on at most 1 symbol in 16, 10 m | 2 of 26 taps live (the cursor and DFE tap 1) and coefficient enables (FFE, DFE, level and BLW) in 0.0625 of the cycles, exactly one in 16, on all 19 runs (standard and quiet noise, -200, 0 and +200 ppm, three seeds each), with 0 decision errors over 1,048,576 symbols after the policy ends. The tone cells change no weight there, because no tone is present | `make test`: `top/power_10m*` |
-| 8 ns at the ASAP7 slow corner | 77,454 cells, 10,242.0 um², worst setup slack +1,039.8 ps (an APB input through the tap write into a DFE accumulator), no memory over 4,096 bits | `make synth` |
-| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +405.4 ps (WC) and worst hold slack +12.0 ps (BC) per unit, +2,452.0 ps and +12.0 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
+| 8 ns at the ASAP7 slow corner | 78,716 cells, 10,365.7 um², worst setup slack +1,122.1 ps (the tracking flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
+| Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +405.4 ps (WC) and worst hold slack +13.2 ps (BC) per unit, +2,407.1 ps and +14.6 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
 | 90 % line and branch coverage | 98.8 % of lines (2,140 of 2,167), 97.0 % of branches (1,120 of 1,155), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 28 killed by their tests, M04 and M35 proved equivalent, none waived | `make mutants` |
@@ -131,24 +131,25 @@ the unit, and the reg-reg column leaves out the paths that start at a port.
 
 | Unit | Cells | Registers | Area (um²) | Setup slack (ps) | Reg-reg setup slack (ps) |
 | --- | --- | --- | --- | --- | --- |
-| `u_fe` | 6,270 | 635 | 798.5 | +3,312.7 | +3,312.7 |
-| `u_ffe` | 12,071 | 1,343 | 1,622.3 | +2,951.0 | +4,630.6 |
-| `u_rfi` | 21,117 | 1,857 | 2,754.6 | +1,213.5 | +1,213.5 |
-| `u_dfe` | 6,651 | 776 | 856.5 | +1,039.8 | +3,824.7 |
-| `u_tr` | 2,397 | 389 | 317.8 | +3,585.3 | +4,395.4 |
-| `u_acq` | 17,047 | 2,014 | 2,383.3 | +4,151.2 | +4,151.2 |
-| `u_seq` | 4,390 | 346 | 514.5 | +3,351.1 | +4,385.3 |
-| `u_regs` | 7,498 | 1,442 | 992.4 | +3,059.4 | +6,523.3 |
-| whole design | 77,454 | 8,802 | 10,242.0 | +1,039.8 | |
+| `u_fe` | 6,723 | 701 | 850.0 | +2,956.1 | +2,956.1 |
+| `u_ffe` | 12,231 | 1,343 | 1,625.3 | +3,162.3 | +4,665.8 |
+| `u_rfi` | 21,514 | 1,909 | 2,803.0 | +1,122.1 | +1,122.1 |
+| `u_dfe` | 6,739 | 783 | 866.8 | +1,343.0 | +3,882.9 |
+| `u_tr` | 2,439 | 390 | 325.7 | +3,779.1 | +4,132.7 |
+| `u_acq` | 17,043 | 2,014 | 2,380.8 | +4,180.2 | +4,180.2 |
+| `u_seq` | 4,400 | 346 | 515.0 | +2,922.5 | +4,168.4 |
+| `u_regs` | 7,614 | 1,442 | 997.1 | +2,924.1 | +6,596.7 |
+| whole design | 78,716 | 8,928 | 10,365.7 | +1,122.1 | |
 
-The worst path runs from an APB address input through the tap write into a
-DFE tap accumulator. In the tone unit the worst path (+1,213.5 ps) runs from
-the gear flag of tone cell 1's detector into its drift register, because the
+The worst path runs in the tone unit (+1,122.1 ps), from the tracking flag of
+tone cell 0's detector into its drift register, because the
 verdicts on the distance between the two cells' words are registered and no
-comparison of both words reaches the oscillator's adders. The worst slack of
-the paths to the outputs is +3,607.3 ps, the layout estimate of synthesis
-meets the clock with 1,310 ps to spare, and the only inferred memory holds
-248 bits.
+comparison of both words reaches the oscillator's adders. The worst path
+outside it runs from an APB address input through the tap write into a DFE tap
+accumulator (+1,343.0 ps). The worst slack of the paths to the outputs is
++3,650.9 ps, from the MSE estimator's accumulator through its rounding to the
+`mse` port, the layout estimate of synthesis meets the clock with 1,404 ps to
+spare, and the only inferred memory holds 248 bits.
 
 The synthesized design is larger than the 40,000 cells up to which a block is
 laid out whole, so `make pnr` lays it out unit by unit, each of the eight units
@@ -165,11 +166,11 @@ reset is timed from the clock tree on. No timing exception is used.
 
 | Unit | Cells | Synthesis area (um²) | Placed area (um²) | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | Routed nets | DRC | Equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `amq_fe` | 6,129 | 772.8 | 848.3 | +1,318.2 | +21.9 | +1,405.9 | +16.4 | 7,734 | 0 | equivalent |
+| `amq_fe` | 6,525 | 823.8 | 900.9 | +1,317.3 | +23.5 | +1,405.3 | +18.4 | 8,138 | 0 | equivalent |
 | `amq_ffe` | 10,745 | 1,443.8 | 1,574.0 | +2,641.2 | +58.9 | +3,705.9 | +17.3 | 13,691 | 0 | equivalent |
-| `amq_rfi` | 21,695 | 2,814.5 | 3,034.2 | +519.6 | +46.7 | +1,182.8 | +12.0 | 27,389 | 0 | equivalent |
-| `amq_dfe` | 6,655 | 860.2 | 947.8 | +2,323.4 | +67.3 | +3,538.2 | +14.3 | 8,420 | 0 | equivalent |
-| `amq_tr` | 2,416 | 319.9 | 359.9 | +2,645.1 | +40.0 | +3,720.5 | +14.7 | 3,069 | 0 | equivalent |
+| `amq_rfi` | 22,016 | 2,858.1 | 3,082.9 | +496.1 | +36.3 | +1,186.1 | +15.7 | 27,745 | 0 | equivalent |
+| `amq_dfe` | 6,725 | 867.3 | 958.3 | +2,322.5 | +65.9 | +3,540.2 | +19.3 | 8,521 | 0 | equivalent |
+| `amq_tr` | 2,488 | 327.9 | 367.1 | +2,629.9 | +56.0 | +3,717.2 | +13.2 | 3,168 | 0 | equivalent |
 | `amq_acq` | 17,111 | 2,377.8 | 2,506.5 | +2,845.5 | +57.0 | +3,820.7 | +14.6 | 21,375 | 0 | equivalent |
 | `amq_seq` | 4,324 | 509.3 | 602.6 | +405.4 | +60.6 | +978.9 | +16.4 | 6,271 | 0 | equivalent |
 | `amq_regs` | 7,207 | 935.8 | 1,317.4 | +1,392.4 | +39.8 | +1,646.8 | +15.0 | 12,603 | 0 | equivalent |
@@ -180,13 +181,13 @@ taken on the extracted wires of the routed unit. DRC counts the router's
 violations, and no net has an antenna violation. The equivalence checker
 proves each routed netlist equal to the RTL of its unit.
 
-Timed together, the routed units have a worst setup slack of +2,452.0 ps at WC
-and +3,803.2 ps at BC, and a worst hold slack of +27.4 ps at WC and +12.0 ps
+Timed together, the routed units have a worst setup slack of +2,407.1 ps at WC
+and +3,786.6 ps at BC, and a worst hold slack of +27.6 ps at WC and +14.6 ps
 at BC. The whole-design netlist of `make synth` runs in the simulator with
 the platform's cell models and without the checkers and probes that bind into
 the RTL: it passes `top/manual_100m_0`, and `dv/tb/tb_reset_x.sv`, which starts
 every register at X, finds every control output known after reset. `make pnr`
-took 23 minutes on 8 cores shared with a `make ci` run, with the flow on 3 of
+took 12 minutes on 8 cores shared with a `make ci` run, with the flow on 4 of
 them, and `build/pnr/summary.txt` gives the time of every step.
 
 ## Release
