@@ -38,8 +38,9 @@ set_input_delay -clock clk -max [expr {0.35 * $clock_period}] $apb_inputs
 set_input_delay -clock clk -min 100 $apb_inputs
 
 # Outputs
-# Every output is driven by a register. The PGA and phase decoders, the PCS and
-# the APB read multiplexer each get 40% of the period after the port.
+# Every output except dec_valid is driven by a register, and dec_valid is the AND
+# of two registers. The PGA and phase decoders, the PCS and the APB read
+# multiplexer each get 40% of the period after the port.
 foreach group [list $analog_outputs $decision_outputs $status_outputs $apb_outputs] {
   set_output_delay -clock clk -max [expr {0.40 * $clock_period}] $group
   set_output_delay -clock clk -min -50 $group
