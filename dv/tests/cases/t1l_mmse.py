@@ -126,6 +126,12 @@ def joined(values, form=".6g"):
     return " ".join(f"{value:{form}}" for value in values)
 
 
+# Round taps to 1e-9 before printing, because the solver leaves noise near 1e-13
+# on taps that are zero, and its last digits change with the BLAS build and CPU.
+def settled(values):
+    return [round(value, 9) or 0.0 for value in values]
+
+
 def write_result(path, cable, result):
     best = result["best_phase"]
     with open(path, "w") as out:
@@ -142,8 +148,8 @@ def write_result(path, cable, result):
         out.write(f"noise_var {result['noise_var']:.6g}\n")
         out.write(f"best_phase {best}\n")
         out.write(f"best_mse_db {result['mse_db'][best]:.3f}\n")
-        out.write(f"ffe {joined(result['ffe'])}\n")
-        out.write(f"dfe {joined(result['dfe'])}\n")
+        out.write(f"ffe {joined(settled(result['ffe']))}\n")
+        out.write(f"dfe {joined(settled(result['dfe']))}\n")
         out.write(f"channel {joined(result['channel'][:PRE_TAPS + 1 + 24])}\n")
         out.write(f"mse_db_by_phase {joined(result['mse_db'], '.3f')}\n")
 
