@@ -61,7 +61,7 @@ specification, register header, constraints and tests (see
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `.ci/run` (`make ci` for both blocks, 1,106 checks) took 36 minutes 28 seconds on a clean clone on 8 cores with no other test run, against the aim of half an hour. The Verilator models of the two top-level benches take most of it: each test sequence becomes one large coroutine that is compiled without optimization, and the four T1L SER runs (2,000,000 symbols after lock) take about 10 minutes each in Verilator.
+The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `.ci/run` (`make ci` for both blocks, 1,216 checks) took 28 minutes on a clean clone on 8 cores shared with a `make pnr` run for its first 13 minutes, against the aim of half an hour. The Verilator models of the two top-level benches take most of it: each test sequence becomes one large coroutine that is compiled without optimization, and the four T1L SER runs (2,000,000 symbols after lock) take about 10 minutes each in Verilator.
 
 ## Features
 
@@ -115,7 +115,7 @@ same figures.
 | 8 ns at the ASAP7 slow corner | 78,716 cells, 10,365.7 um², worst setup slack +1,122.1 ps (the tracking flag of tone cell 0's detector into its drift register), no memory over 4,096 bits | `make synth` |
 | Layout of every unit at 8 ns, slow and fast corners | every unit routed with no unrouted net and no router DRC or antenna violation, worst setup slack +405.4 ps (WC) and worst hold slack +13.2 ps (BC) per unit, +2,407.1 ps and +14.6 ps for the routed units together, each routed netlist proved equal to its RTL | `make pnr` |
 | Netlist of the whole design | `top/manual_100m_0` passes on the synthesized netlist, and after a reset from X every control output is known | `make pnr` |
-| 90 % line and branch coverage | 98.8 % of lines (2,140 of 2,167), 97.0 % of branches (1,120 of 1,155), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
+| 90 % line and branch coverage | 98.8 % of lines (2,202 of 2,228), 97.2 % of branches (1,169 of 1,203), 32 of 32 cover points, with only the packages and interfaces excluded | `make coverage` |
 | 30 planted faults, at most two waived | 28 killed by their tests, M04 and M35 proved equivalent, none waived | `make mutants` |
 | Settled sampling phase within the tolerance of the specification (section Settled link) | every one of the 69 startup runs after the prune policy, at most 0.67 of its tolerance (2.19 codes from the detector zero on 100 m, against 3.27) | `make test`: `top/startup_*` |
 | Settled slicer MSE within the tolerance of the specification | 62 of the 69 startup runs, the other 7 up to 1.26 dB above it with every decision right (see Known issues) | `make test`: `top/startup_*` |
@@ -202,13 +202,13 @@ itself, with no hang and no corruption of the block's state. The recovery
 tests of the amplitude step and of the tone near half the symbol rate check
 this against a stated bound. The slow crossing has no recovery test yet, and
 its figures come from the failing tests. The tests that found the limitations
-stay in the suites and in the known-issues list.
+stay in the suites, and those that still fail are in the known-issues list.
 
 | Limitation | Reason | Recovery, measured |
 | --- | --- | --- |
 | Far-end amplitude step in TRACK on 100 m beyond -0.8 dB or +1.2 dB (`top/loops_amplitude_step_100m_p3`, `_m3`, `_m1p5`) | Decisions survive -0.8 dB to +1.2 dB on 100 m (specification, Operating conditions). Beyond that the DFE taps, whose magnitudes add up to about 1.6 times the level there, leave the scaling error of their sum until they follow. | Decisions right again 33,844 (+3 dB), 34,355 (-3 dB) and 2,526 (-1.5 dB) symbols after the step, with no retrain, against the stated 491,520 (three time constants of the DFE taps). `make test`: `top/loops_amplitude_recovery_100m_*` |
 | Two tones crossing at 5 kHz/ms (`top/tone_cross_slow_s4`, `_s5`) | The crossing gear is built for relative sweeps of 20 kHz/ms and more (specification, Operating conditions). At 5 kHz/ms the coast lasts about 1.5 million symbols, and the error of the measured slopes carries the words off their tones. | Seed 4524: 12 wrong decisions inside the window, both tones at 26.9 dB or more at every point checked outside it and at 37.3 dB where it ends. Seed 4525: no wrong decision, both tones down to 20.4 dB at six points near the window and at 38.9 dB where it ends. `make test`: `top/tone_cross_slow_s4`, `_s5` |
-| Tone at 62.45 MHz, just below half the symbol rate (`top/nyquist_tone`) | A cell acquires tones from 0.49 MHz to 62.0 MHz, half a bin above the top bin of the scan (specification, Operating conditions). A tone from 62.0 MHz to half the symbol rate, or below 0.49 MHz, is still in band, so the interference target is missed there. The tests cover tones from 0.5 MHz up. | Retrain 65,671 symbols after the tone is keyed, when the alarm count reaches 65,536, lock again 45,906 symbols later against the stated 250,000, and no wrong decision and no second retrain in the 65,536 symbols after it. `make test`: `top/nyquist_tone_recovery` |
+| Tone at 62.45 MHz, just below half the symbol rate (`top/nyquist_tone`, `_s2`, `top/nyquist_tone_recovery`) | A cell acquires tones from 0.49 MHz to 62.0 MHz, half a bin above the top bin of the scan (specification, Operating conditions). A tone from 62.0 MHz to half the symbol rate, or below 0.49 MHz, is still in band and no cell is sure to cancel it, so the interference target is not guaranteed there. A pull-in from the top bin can reach such a tone, and on both seeds of `top/nyquist_tone` a cell locks on the tone at 62.45 MHz. The tests cover tones from 0.5 MHz up. | No retrain, and decisions right again 5,227 symbols after the tone is keyed (181 wrong before that), against the stated 40,000. `make test`: `top/nyquist_tone_recovery` |
 
 The specification states when the phase and the MSE of a link have settled
 and by how much they may stray (section Settled link). Seven of the 69
@@ -226,7 +226,6 @@ the requirements that a listed test misses is named in its row.
 | Item | Reason |
 | --- | --- |
 | `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525, below the relative sweep that the crossing gear is built for. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over the coast the words drift up to 1,800 LSB off their tones, so 12 decisions inside the window are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so both tones are 20.4 dB down at 78.0 kHz apart, just before the window. The other 38 crossing lines pass. |
-| `top/nyquist_tone` | A tone at 62.45 MHz, just below half the symbol rate, on 10 m in TRACK, above the range in which a cell acquires. No cell word passes half the symbol rate, as the test checks, but no cell reports lock within 60,000 symbols, because the scan hands over bins far from the tone (about 7.8 and 45 MHz) and the cells are freed again. The test passed with the tracking proportional shift of the timing loop at 9. At 9 the loop is damped only to about 0.35 on 1 m, where the detector slope is lowest, so a weak tone (`top/tone_weak`) and an amplitude-modulated tone (`top/tone_am_bursts_s2`) fail to lock, and the reset value is 8. The same test on a second seed passes. This misses the interference target for a tone between 62.0 MHz and half the symbol rate. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m, outside the change that decisions survive there. The DFE taps add up to about 1.6 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error until the taps follow. 4,016 decisions are wrong in the 40,000 symbols after +3 dB, 2,344 after -3 dB and 6 after -1.5 dB, and after +3 dB the scan hands 2 spurious bins to the cells. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
 | `top/startup_20m_0`, `_30mk_p200_s2`, `_50m_m200_s2`, `_50m_m200_s3`, `_50m_p200_s3`, `_65m_p200`, `_80m_m200` | The settled slicer MSE is above the tolerance of the specification's settled link, by 1.26 dB on 20 m (3 taps live), 0.90 and 0.69 dB on 65 m and 80 m, 0.77 dB on the third 50 m seed at +200 ppm, and 0.16, 0.08 and 0.03 dB on the others. In the window after lock these runs were 1.1 to 7.5 dB above the bound, and the tolerance assumes an equalizer that has reached the bound when the prune policy measures its reference. Every decision is right. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
