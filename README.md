@@ -228,6 +228,9 @@ the requirements that a listed test misses is named in its row.
 | `top/tone_cross_slow_s4`, `_s5` | Two tones crossing at 5 kHz/ms, seeds 4524 and 4525, below the relative sweep that the crossing gear is built for. Both passed with the slope coast of the tone cells alone and fail once the timing loop or the plant's step order changes the samples slightly, so they had little margin. On the first, the slope that each cell measures going into the coast is off by up to 75 of 176 units, and over the coast the words drift up to 1,800 LSB off their tones, so 12 decisions inside the window are wrong. On the second, the drift that each cell learned while the tones approached at 100 kHz/ms still turns the words toward each other in the crossing gear, so both tones are 20.4 dB down at 78.0 kHz apart, just before the window. The other 38 crossing lines pass. |
 | `top/loops_amplitude_step_100m_p3`, `_100m_m3`, `_100m_m1p5` | A far-end amplitude step in TRACK on 100 m, outside the change that decisions survive there. The DFE taps add up to about 1.6 times the level, so after a +3 dB step about 0.41 of that sum is left as postcursor error until the taps follow. 4,016 decisions are wrong in the 40,000 symbols after +3 dB, 2,344 after -3 dB and 6 after -1.5 dB, and after +3 dB the scan hands 2 spurious bins to the cells. The first wrong decision can come within a few symbols of the step, before any loop driven by the decisions sees it. |
 | `top/startup_20m_0`, `_30mk_p200_s2`, `_50m_m200_s2`, `_50m_m200_s3`, `_50m_p200_s3`, `_65m_p200`, `_80m_m200` | The settled slicer MSE is above the tolerance of the specification's settled link, by 1.26 dB on 20 m (3 taps live), 0.90 and 0.69 dB on 65 m and 80 m, 0.77 dB on the third 50 m seed at +200 ppm, and 0.16, 0.08 and 0.03 dB on the others. In the window after lock these runs were 1.1 to 7.5 dB above the bound, and the tolerance assumes an equalizer that has reached the bound when the prune policy measures its reference. Every decision is right. |
+| Empty pull-in after its turn to the canceller output | A pull-in handed a bin with no tone, whose weight has reached `RFI_DET_THR` on noise or on the folded error of another uncancelled tone, adapts from v(n) and sits near `RFI_REL_THR`, so the release rule almost never frees it, and the stray rule or the pull-in timeout ends it after 2,100 to 16,384 symbols (design review R26). The decisions stay right, because its weight is small, but the cell is held from a real tone meanwhile. Skipping the unsafe symbols before the turn stopped a -6 dB tone 0.4 bin off from growing its weight, so it was not built. |
+| Run detector margins | A rise is taken for a tone swing only while the opposite level was decided in the last 128 valid symbols. The longest gap seen under tones from 0.6 to 1.74 MHz was 79 symbols, a margin of about 1.6, and tones below 0.6 MHz or stronger than 6 dB below the signal are not covered by a test. No test sets a flag gap between four and five hold-offs (design review R24). |
+| Clock slip under a tone that no cell takes | With the scan off, two tones on 100 m that stay uncancelled moved the sampling phase by 0.75 symbol or more within 40,000 symbols on 5 of 36 draws (at most 0.87 symbol), as the specification allows for such a tone (section Operating conditions). No test in the suites covers it. |
 | Wires between units | The units are laid out apart and never placed in one floorplan, so the timing of the routed units together takes the wires between them as ideal, and the clock trees of the units are not balanced against each other. |
 | MSE port below 64 LSB | At -46 dB the port holds about 6 LSB, so its own resolution approaches the specification's 0.5 dB tolerance, which therefore starts at 64 LSB. |
 
