@@ -61,7 +61,7 @@ specification, register header, constraints and tests (see
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
 also needs OpenROAD-flow-scripts with its ASAP7 platform in `$FLOW_HOME`.
-The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `.ci/run` (`make ci` for both blocks, 1,216 checks) took 28 minutes on a clean clone on 8 cores shared with a `make pnr` run for its first 13 minutes, against the aim of half an hour. The Verilator models of the two top-level benches take most of it: each test sequence becomes one large coroutine that is compiled without optimization, and the four T1L SER runs (2,000,000 symbols after lock) take about 10 minutes each in Verilator.
+The tests run on every core unless you set `JOBS` (for example `JOBS=4 make ci`). `.ci/run` (`make ci` for both blocks, 1,338 checks, of which 128 test runs are known issues) took 28 minutes on a clean clone on 8 cores with no other test run, against the aim of half an hour. The Verilator models of the two top-level benches take most of it: each test sequence becomes one large coroutine that is compiled without optimization, and the four T1L SER runs (2,000,000 symbols after lock) take about 10 minutes each in Verilator.
 
 ## Features
 
