@@ -68,7 +68,8 @@ if [ -n "${KNOWN:-}" ]; then
 fi
 
 # Error lines of both simulators, and the prefixes that come before their messages
-error_lines='^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL|Error|Fatal)[:-]|[Aa]ssertion failed|^TEST .* FAILED'
+errors_only='^(\[[0-9]+\] )?%(Error|Fatal)|^(ERROR|FATAL|Error|Fatal)[:-]|[Aa]ssertion failed'
+error_lines="$errors_only|^TEST .* FAILED"
 message_of=(
   -e 's/^(ERROR|FATAL): [^ ]+:[0-9]+: //'
   -e 's/^(\[[0-9]+\] )?%(Error|Fatal)(-[A-Za-z0-9_]+)?: //'
@@ -171,7 +172,7 @@ run_one() {
   seconds=$(($(date +%s) - start))
   pattern=${waivers[$sim $suite/$name]:-${waivers[any $suite/$name]:-}}
   # A failed assertion fails the test even where the test's own line says PASSED
-  if grep -q -E "[Aa]ssertion failed|^%Error|^Error:|^ERROR:|^FATAL:" "$log"; then
+  if grep -q -E "$errors_only" "$log"; then
     [ "$status" -eq 0 ] && status=1
   fi
   # Keep coverage counts only from passing Verilator runs
@@ -185,7 +186,7 @@ run_one() {
       echo "PASS $sim $suite/$name (${seconds}s)"
     fi
   elif [ -z "$pattern" ]; then
-    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E '%Error|Error:|ERROR:|FATAL:|FAILED|[Aa]ssertion failed' "$log" | cut -c1-160)"
+    echo "FAIL $sim $suite/$name (${seconds}s, exit $status): $(grep -m1 -E "$error_lines" "$log" | cut -c1-160)"
   else
     reason=$(unwaived "$log" "$status" "$suite" "$name" "$pattern")
     if [ -z "$reason" ]; then
