@@ -1257,6 +1257,30 @@ package amq_tests_pkg;
     endfunction
   endclass
 
+  // Fixed-tap MANUAL line of the MSE estimate tests
+  localparam int MSE_OUTER_CODE = 32;
+  localparam real MSE_LARGE_SHARE = 0.092;
+  localparam int MSE_CURSOR_CODE = 2048;
+  localparam int MSE_ERASE_OFF = 8191;
+  localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
+  localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
+  localparam logic [31:0] CTRL_AGC_EN = 32'h0000_0100;
+  localparam logic [31:0] MSE_CTRL_OFF = CTRL_ACQ_EN | CTRL_RFI_EN | CTRL_TR_EN | CTRL_AGC_EN;
+
+  // Reach MANUAL with timing, tones, AGC and erasure off, then write the cursor alone and
+  // the level, so that y = 8c for ADC code c
+  task automatic mse_manual_line(amq_env env, output bit ready);
+    env.reset(RESET_CYCLES);
+    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~MSE_CTRL_OFF);
+    write_ok(env, REG_ERASE_ABS, MSE_ERASE_OFF);
+    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    if (!ready) return;
+    for (int k = 0; k < FFE_TAPS; k++)
+      write_ok(env, REG_TAP_WRITE, tap_word(k, (k == FFE_CURSOR) ? MSE_CURSOR_CODE : 0));
+    for (int k = 0; k < DFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, 0));
+    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, LEVEL_MSE_TEST));
+  endtask
+
   // MSE estimate with errors as large as the level, at time constants of 16 to 128 symbols
   //
   // Fixed taps (cursor 1.0, every other tap 0) and LEVEL 256 give y = A for an outer code of
@@ -1264,19 +1288,11 @@ package amq_tests_pkg;
   // time constants, must agree with the leaky average of e^2/A^2 within the tolerance while
   // its mean lies in the checked range.
   task automatic mse_large_errors(amq_env env);
-    localparam int OUTER_CODE = 32;
-    localparam real LARGE_SHARE = 0.092;
-    localparam int CURSOR_CODE = 2048;
-    localparam int ERASE_OFF = 8191;
     localparam int SHIFT_FIRST = 4;
     localparam int SHIFT_LAST = 7;
     localparam int WINDOWS = 8;
     localparam int RANGE_LOW = 64;
     localparam int unsigned PATTERN_STREAM = 17;
-    localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
-    localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
-    localparam logic [31:0] CTRL_AGC_EN = 32'h0000_0100;
-    localparam logic [31:0] CTRL_OFF = CTRL_ACQ_EN | CTRL_RFI_EN | CTRL_TR_EN | CTRL_AGC_EN;
     mse_pattern pattern;
     mse_reference reference = new(env);
     bit ready;
@@ -1285,30 +1301,21 @@ package amq_tests_pkg;
     real worst = 0.0;
 
     if (!setup_line(env, "1m", 0.0)) return;
-    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), OUTER_CODE, LARGE_SHARE);
+    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), MSE_OUTER_CODE,
+                  MSE_LARGE_SHARE);
     env.plant.codes = pattern;
     env.note($sformatf(
              "ADC codes: MLT-3 at +-%0d, %.1f %% of the outer symbols at +-%0d",
-             OUTER_CODE,
-             100.0 * LARGE_SHARE,
-             2 * OUTER_CODE
+             MSE_OUTER_CODE,
+             100.0 * MSE_LARGE_SHARE,
+             2 * MSE_OUTER_CODE
              ));
     fork
       reference.run();
     join_none
 
-    // Reach MANUAL with timing, tones and AGC off and no erasure
-    env.reset(RESET_CYCLES);
-    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~CTRL_OFF);
-    write_ok(env, REG_ERASE_ABS, ERASE_OFF);
-    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    mse_manual_line(env, ready);
     if (!ready) return;
-
-    // Write the taps and the level
-    for (int k = 0; k < FFE_TAPS; k++)
-      write_ok(env, REG_TAP_WRITE, tap_word(k, (k == FFE_CURSOR) ? CURSOR_CODE : 0));
-    for (int k = 0; k < DFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, 0));
-    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, LEVEL_MSE_TEST));
     env.wait_cycles(2 * BCAST_LAT);
 
     // Compare window means at each time constant after 16 time constants of settling
@@ -1409,39 +1416,21 @@ package amq_tests_pkg;
   // Errors of A give samples of e^2/A^2 = 1, which stay below the sample limit of 2. One
   // full-scale code gives y = (127/32) A and takes one sample past it.
   task automatic mse_sample_saturation(amq_env env);
-    localparam int OUTER_CODE = 32;
-    localparam real LARGE_SHARE = 0.092;
-    localparam int CURSOR_CODE = 2048;
-    localparam int ERASE_OFF = 8191;
     localparam real SAMPLE_LIMIT = 2.0;
     localparam int WATCH = 4096;
     localparam int SPIKE_WATCH = 64;
     localparam int unsigned PATTERN_STREAM = 18;
-    localparam logic [31:0] CTRL_RFI_EN = 32'h0000_0010;
-    localparam logic [31:0] CTRL_TR_EN = 32'h0000_0080;
-    localparam logic [31:0] CTRL_AGC_EN = 32'h0000_0100;
-    localparam logic [31:0] CTRL_OFF = CTRL_ACQ_EN | CTRL_RFI_EN | CTRL_TR_EN | CTRL_AGC_EN;
     mse_spike_pattern pattern;
     logic [31:0] flags;
-    real spike_error = real'(ADC_MAX) / real'(OUTER_CODE) - 1.0;
+    real spike_error = real'(ADC_MAX) / real'(MSE_OUTER_CODE) - 1.0;
     bit ready;
 
     if (!setup_line(env, "1m", 0.0)) return;
-    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), OUTER_CODE, LARGE_SHARE);
+    pattern = new(derive_seed(env.plant.plant_seed(), PATTERN_STREAM), MSE_OUTER_CODE,
+                  MSE_LARGE_SHARE);
     env.plant.codes = pattern;
-
-    // Reach MANUAL with timing, tones and AGC off and no erasure
-    env.reset(RESET_CYCLES);
-    write_ok(env, REG_CTRL, (CTRL_RESET_VALUE | CTRL_MANUAL) & ~CTRL_OFF);
-    write_ok(env, REG_ERASE_ABS, ERASE_OFF);
-    wait_state(env, ST_MANUAL, STATE_TIMEOUT, ready);
+    mse_manual_line(env, ready);
     if (!ready) return;
-
-    // Write the taps and the level
-    for (int k = 0; k < FFE_TAPS; k++)
-      write_ok(env, REG_TAP_WRITE, tap_word(k, (k == FFE_CURSOR) ? CURSOR_CODE : 0));
-    for (int k = 0; k < DFE_TAPS; k++) write_ok(env, REG_TAP_WRITE, tap_word(TAP_DFE_BASE + k, 0));
-    write_ok(env, REG_TAP_WRITE, tap_word(TAP_LEVEL, LEVEL_MSE_TEST));
     env.wait_cycles(WATCH);
 
     // Errors of A leave the flag clear
