@@ -1842,6 +1842,7 @@ package amq_t1l_tests_meet_pkg;
                   ));
     end
   endtask
+
   // Cycles in which the mse port differs from 0xFFFF, from a given cycle on
   class mse_hold;
     amq_t1l_env env;
