@@ -23,6 +23,12 @@ elab:
 test:
 	@bash $(TOOLS_DIR)/run_tests.sh $(SUITES) $(BUILD)/sim $(SIMS)
 
+# Seed sweeps of the T1L 1,000 m figures, in Poppy only, because the Verilator runs would take
+# hours and add no coverage
+.PHONY: sweep
+sweep:
+	@bash $(TOOLS_DIR)/run_tests.sh dv/tests/sweep_suites.txt $(BUILD)/sweep poppy
+
 # Planted one-line faults of both blocks, each run against its test in the simulator
 .PHONY: mutants
 mutants:
