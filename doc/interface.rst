@@ -796,7 +796,8 @@ tap. The reset values give 1/128, 3/256, 9/512, 27/1,024 and 1/32 of
 the cursor.
 
 The policy first measures a reference, the mean of the ``mse`` port over
-2^``PRUNE_GUARD.AVERAGE`` counted symbols. A step then powers down, in one
+2^``PRUNE_GUARD.AVERAGE`` counted symbols, which counts from the symbol of the
+cycle after the one in which the policy starts. A step then powers down, in one
 cycle, every live non-cursor tap below its threshold. ``TAP_MASK`` changes in
 the next cycle and the timing hold starts. The step is taken in the cycle after
 the last counted symbol of the reference or measure part, or, if a pause holds
@@ -830,8 +831,9 @@ ends.
 
 A pruned tap stays pruned until the policy is reset. Leaving TRACK (a retrain,
 which loads the preset, or signal loss) and clearing ``CTRL.PRUNE_EN`` make
-every tap live again at once and reset the policy. A prune step and an update
-of the same tap in one cycle: the prune wins.
+every tap live again at once and reset the policy. When an equalizer engine
+takes an update for a tap in the cycle of the step that prunes the tap, the
+prune wins and the update is dropped.
 
 Equalizer and slicer
 --------------------
@@ -899,7 +901,9 @@ and the level also change the error), a restart, ``CTRL.FREEZE`` or the
 equalizer permission going low flushes the engine: an update is dropped if the
 flush comes in T + 1 or T + 2, and no error is taken for the 21 cycles after a
 flush, so the first update after a flush in cycle P lands at the end of
-P + 24. An update of a tap that is pruned in T + 1 or T + 2 is dropped too.
+P + 24. An update is dropped too if a prune step takes its tap in T or T + 1.
+If the step comes in T + 2, the update lands at the end of that cycle, while
+the tap is still live, and the pruned tap keeps it.
 
 DFE and level adaptation
 ------------------------
@@ -936,7 +940,9 @@ The update of cycle t is computed and written in cycle t + 2, from the
 register values of that cycle, together with the FFE update of the same
 strobe. It is dropped if a preset load, a software tap write of any index, a
 restart or the permission going low comes in cycle t + 1 or t + 2, and a tap
-update is also dropped if its tap is pruned in t + 1 or t + 2. A clipped tap or
+update is also dropped if a prune step takes its tap in t or t + 1. If the
+step comes in t + 2, the update lands at the end of that cycle, while the tap
+is still live, and the pruned tap keeps it. A clipped tap or
 level update, the floor included, sets ``SAT_FLAGS`` bit 5 one cycle after it
 is written.
 
@@ -1829,7 +1835,8 @@ Preset load and an update strobe                   load wins, the FFE, DFE and l
                                                    and those still in flight are dropped, and
                                                    a BLW gain or trim update lands
 Preset load and a software tap write               load wins, the write is lost
-Prune step and an update of the same tap           prune wins
+Prune step and an update taken in that cycle       prune wins, the update is dropped if the
+                                                   step prunes its tap
 Tone handover and a cell release                   only a cell free at the start of the cycle
                                                    can take the handover
 Interrupt clear and a new event on the same bit    event wins, the bit stays set
