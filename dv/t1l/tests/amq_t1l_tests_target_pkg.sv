@@ -45,7 +45,8 @@ package amq_t1l_tests_target_pkg;
   // in TRACK, and fail unless the mean over the second half of 262,144 symbols lies within
   // 0.2 dB of it, so that a doubling of the time in TRACK no longer moves the figure. The
   // slowest loops wander by up to 0.3 dB between windows of 65,536 symbols, which is why
-  // these windows are longer.
+  // these windows are longer. With +TRACK_SYMBOLS=n they then stay in TRACK up to symbol n
+  // and fail if the MSE of a later window of 262,144 symbols strays as far from it.
   localparam int LOCK_CHECK_SYMBOLS = 16_384;
   localparam int SETTLE_SYMBOLS = 131_072;
   localparam int MSE_WINDOW_SYMBOLS = 65_536;
@@ -488,6 +489,7 @@ package amq_t1l_tests_target_pkg;
   task automatic converge(amq_t1l_env env, amq_t1l_monitor monitor, output mse_result_t result);
     window_result_t earlier;
     window_result_t later;
+    int track_symbols;
     settle(env, monitor, CONVERGED_SYMBOLS / 4);
     env.note($sformatf(
              "MSE over TRACK symbols %0d to %0d", CONVERGED_SYMBOLS / 4, CONVERGED_SYMBOLS / 2));
@@ -511,6 +513,80 @@ package amq_t1l_tests_target_pkg;
                 CONVERGED_SYMBOLS / 2,
                 CONVERGED_CHANGE_DB
                 ));
+    if ($value$plusargs("TRACK_SYMBOLS=%d", track_symbols) && track_symbols > CONVERGED_SYMBOLS)
+      hold(env, monitor, track_symbols, result);
+  endtask
+
+  // Stay in TRACK up to the given symbol and check that the converged MSE holds
+  //
+  // Each later window of 262,144 symbols, the length of the converged measure, must lie within
+  // the same 0.2 dB of the converged MSE. The means over 65,536 symbols are logged too, because
+  // a rise can last less than a window.
+  task automatic hold(amq_t1l_env env, amq_t1l_monitor monitor, int track_symbols,
+                      inout mse_result_t result);
+    int falls = monitor.lock_falls;
+    int windows = (track_symbols - CONVERGED_SYMBOLS) / MSE_WINDOW_SYMBOLS;
+    int per_check = CONVERGED_SYMBOLS / 2 / MSE_WINDOW_SYMBOLS;
+    longint first = CONVERGED_SYMBOLS;
+    real check_sum = 0.0;
+    longint check_count = 0;
+    real lowest_db = 0.0;
+    real highest_db = 0.0;
+    env.note($sformatf("holding TRACK up to symbol %0d",
+                       first + longint'(windows) * MSE_WINDOW_SYMBOLS));
+    monitor.start_measuring();
+    for (int window = 0; window < windows; window++) begin
+      real sum_before = monitor.mse_sum;
+      longint count_before = monitor.mse_count;
+      longint start = first + longint'(window) * MSE_WINDOW_SYMBOLS;
+      real mean_db;
+      env.wait_symbols(MSE_WINDOW_SYMBOLS);
+
+      // Log the short window
+      if (monitor.mse_count - count_before < longint'(MSE_WINDOW_SYMBOLS) * 9 / 10) begin
+        env.error($sformatf("only %0d MSE samples over TRACK symbols %0d to %0d",
+                            monitor.mse_count - count_before, start, start + MSE_WINDOW_SYMBOLS));
+        continue;
+      end
+      mean_db = mse_port_db((monitor.mse_sum - sum_before) /
+                            real'(monitor.mse_count - count_before));
+      if (window == 0 || mean_db < lowest_db) lowest_db = mean_db;
+      if (window == 0 || mean_db > highest_db) highest_db = mean_db;
+      env.note($sformatf("MSE port %.2f dB over TRACK symbols %0d to %0d", mean_db, start,
+                         start + MSE_WINDOW_SYMBOLS));
+
+      // Check each long window against the converged MSE
+      check_sum += monitor.mse_sum - sum_before;
+      check_count += monitor.mse_count - count_before;
+      if ((window + 1) % per_check == 0 && check_count > 0) begin
+        real check_db = mse_port_db(check_sum / real'(check_count));
+        longint check_start = start + MSE_WINDOW_SYMBOLS - CONVERGED_SYMBOLS / 2;
+        if (check_db - result.mse_db > CONVERGED_CHANGE_DB ||
+            result.mse_db - check_db > CONVERGED_CHANGE_DB)
+          env.error($sformatf(
+                    "MSE %.2f dB over TRACK symbols %0d to %0d, more than %.1f dB from the converged %.2f dB, so it does not hold",
+                    check_db,
+                    check_start,
+                    check_start + CONVERGED_SYMBOLS / 2,
+                    CONVERGED_CHANGE_DB,
+                    result.mse_db
+                    ));
+        check_sum = 0.0;
+        check_count = 0;
+      end
+    end
+    monitor.stop_measuring();
+    monitor.board.report("hold");
+    result.errors += monitor.board.symbol_errors;
+    env.note($sformatf(
+             "hold figures: means over 65,536 symbols %.2f to %.2f dB from the converged MSE, %0d errors in %0d decisions",
+             lowest_db - result.mse_db,
+             highest_db - result.mse_db,
+             monitor.board.symbol_errors,
+             monitor.board.checked
+             ));
+    if (monitor.lock_falls != falls || env.dut.lock !== 1'b1)
+      env.error("lock fell while holding TRACK");
   endtask
 
   // Bound at the sampling phase the target names
