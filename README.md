@@ -57,7 +57,7 @@ specification, register header, constraints and tests (see
 | `make coverage` | line and branch coverage of the RTL over every suite in Verilator, with the test plan's cover points |
 | `make formal` | SymbiYosys proofs of the sequencer, FFE, timing recovery and tone cell |
 | `make mutants` | the planted-fault table of `dv/mutants/`, each fault on a copy of the RTL against its test, and the equivalence check of each equivalent row |
-| `make sweep` | more seeds of two T1L 1,000 m target tests, in the simulator only (not in `make ci`) |
+| `make sweep` | more seeds and longer runs of two T1L 1,000 m target tests, in the simulator only (not in `make ci`) |
 
 The test command of the continuous integration is `make ci`. It needs Python
 3 with NumPy and SciPy, Verilator, slang and the tools of `tools/`. `make pnr`
@@ -283,10 +283,11 @@ responses, MMSE bounds and presets, `make test` runs the T1L suites (`t1l`,
 the T1L proofs beside Amlune-EQ's, and `make mutants` runs the T1L table
 `dv/mutants/t1l_mutants.tsv` beside Amlune-EQ's. `make synth-t1l` synthesizes
 the T1L receiver alone at 60 MHz, and `make synth` runs both blocks.
-`make sweep` runs 80 more seeds of each of two converged 1,000 m tests in
-SLAVE role, the MSE at 2.4 Vpp and the echo cost at 1.0 Vpp, in the simulator
-only, because in Verilator they would take hours. Its failing runs are in
-the known-issues list too. It took 15 minutes on 8 cores with no other run.
+`make sweep` runs more seeds of two converged 1,000 m tests in SLAVE role,
+400 of the MSE at 2.4 Vpp and 80 of the echo cost at 1.0 Vpp, and holds TRACK
+to symbol 1,572,864 on 81 of the 2.4 Vpp seeds. It runs in the simulator
+only, because in Verilator it would take hours. Its failing runs are in the
+known-issues list too. It took 17 minutes on 8 cores, with a few other runs beside it.
 
 ### Features
 
@@ -326,7 +327,7 @@ also in the known issues below. The two simulators give the same figures in
 
 | Target | Measured | Measured by |
 | --- | --- | --- |
-| Converged MSE within 1 dB of the MMSE bound of a 16/16-tap FFE/DFE, 1,000 m | Missed on some seeds. Converged as the seeded tests measure it (the mean of `mse` over TRACK symbols 262,144 to 524,288, which must be within 0.2 dB of the mean over symbols 131,072 to 262,144), with the standard hybrid at g = 1, whose echo at phase 64 is 12 dB over a 1.0 Vpp far end and 4.4 dB over a 2.4 Vpp far end: SLAVE at 1.0 Vpp 0.71 to 1.32 dB over the bound of -20.21 dB on six seeds, within 1 dB on four. Missed on every seed: SLAVE at 2.4 Vpp 1.95 to 4.35 dB over -27.69 dB on the 82 of 85 seeds that converge, MASTER at 1.0 Vpp 1.11 to 2.70 dB over the bound at the phase in use with 0 to 170 wrong decisions (five seeds), MASTER at 2.4 Vpp 2.28 to 7.63 dB over (five seeds). On the other three SLAVE seeds at 2.4 Vpp the MSE still falls by 0.21 to 0.28 dB between the windows. The shorter measure of the first tests (65,536 symbols after 131,072 of TRACK, one seed each) gives 0.90 dB over for SLAVE at 1.0 Vpp and -20.66 dB against -27.43 dB for MASTER at 2.4 Vpp at phase 64 | `make test`: `t1l/target_mse_*`, `t1l/master_1000m_2v4`. `make sweep`: `t1l/target_mse_slave_1000m_0_2v4_s6` to `_s85` |
+| Converged MSE within 1 dB of the MMSE bound of a 16/16-tap FFE/DFE, 1,000 m | Missed on some seeds. Converged as the seeded tests measure it (the mean of `mse` over TRACK symbols 262,144 to 524,288, which must be within 0.2 dB of the mean over symbols 131,072 to 262,144), with the standard hybrid at g = 1, whose echo at phase 64 is 12 dB over a 1.0 Vpp far end and 4.4 dB over a 2.4 Vpp far end: SLAVE at 1.0 Vpp 0.71 to 1.32 dB over the bound of -20.21 dB on six seeds, within 1 dB on four. Missed on every seed: SLAVE at 2.4 Vpp 1.93 to 4.36 dB over -27.69 dB on the 394 of 405 seeds that converge, MASTER at 1.0 Vpp 1.11 to 2.70 dB over the bound at the phase in use with 0 to 170 wrong decisions (five seeds), MASTER at 2.4 Vpp 2.28 to 7.63 dB over (five seeds). On the other eleven SLAVE seeds at 2.4 Vpp the MSE still falls by 0.21 to 0.28 dB between the windows (eight seeds) or rises by 0.20 to 0.27 dB (three). At 2.4 Vpp the MSE also moves after the measure. Held to TRACK symbol 1,572,864, 33 of 81 seeds have a later window of 262,144 symbols more than 0.2 dB from the converged MSE, up to 0.55 dB below it on 32 and up to 0.45 dB above it on three (two seeds do both), with no wrong decision. On one of them (seed 10197) the mean over 65,536 symbols is more than 0.5 dB over the converged MSE from TRACK symbol 655,360 to 851,968 and reaches 1.06 dB over it. The shorter measure of the first tests (65,536 symbols after 131,072 of TRACK, one seed each) gives 0.90 dB over for SLAVE at 1.0 Vpp and -20.66 dB against -27.43 dB for MASTER at 2.4 Vpp at phase 64 | `make test`: `t1l/target_mse_*`, `t1l/master_1000m_2v4`. `make sweep`: `t1l/target_mse_slave_1000m_0_2v4_s6` to `_s405`, `_h1` to `_h81` |
 | Echo costs at most 0.5 dB of MSE, echo 12 dB over the far-end signal, 1,000 m | Missed on some seeds. Converged as above: SLAVE at 1.0 Vpp 0.20 to 0.77 dB on the 70 of 86 seeds where both runs converge, within 0.5 dB on 59. The run without the echo converges on every seed, 0.44 to 0.56 dB over the bound. On the other 16 seeds the run with the echo does not converge. On ten of them its MSE still falls, by 0.21 to 0.47 dB between the windows, and the cost reads 0.28 to 0.58 dB. On six it rises, by up to 0.56 dB, and the cost reads 0.43 to 1.11 dB. MASTER at 1.0 Vpp -0.61 to 0.72 dB on five seeds, within 0.5 dB on two, while on two the run without the echo ends 1.71 and 2.70 dB over the bound and gives no reference. At 2.4 Vpp the run without the echo ends 1.81 to 6.88 dB over the bound on every seed, so no seed gives a clean reference (SLAVE 0.23 to 1.13 dB, MASTER -3.78 to 4.31 dB). The shorter measure of the first tests gives 0.28 dB (SLAVE) and 0.48 dB (MASTER) at 1.0 Vpp | `make test`: `t1l/target_echo_*`. `make sweep`: `t1l/target_echo_slave_1000m_0_1v0_s7` to `_s86` |
 | SER below 1e-5 over 2,000,000 symbols, 1,000 m, both roles and levels | 0 errors at 2.4 Vpp in both roles, 8 errors (4.0e-6) for SLAVE at 1.0 Vpp. Missed for MASTER at 1.0 Vpp: 175 errors (8.75e-5), after TRACK 85,301 symbols from the far end's start | `make test`: `t1l/target_ser_*` |
 | SLAVE `rx_ready` within 150,000 symbols of the far-end signal and TRACK within 150,000 symbols of `tx_active`, 1 m to 1,000 m at -100, 0 and +100 ppm, three seeds | every one of the 72 runs reaches `rx_ready` within 7,666 to 16,079 symbols and TRACK within 19,943 symbols. 71 runs then decide every one of the 16,384 symbols after lock right, and one run (10 m, 1.0 Vpp, first seed) locks at a wrong equalizer point with 11,194 wrong decisions | `make test`: `t1l/target_startup_slave_*` |
@@ -346,10 +347,10 @@ of design work, unless its row says otherwise, and the best figure is given.
 
 | Item | Reason |
 | --- | --- |
-| Converged MSE on 1,000 m at 2.4 Vpp (`t1l/target_mse_slave_1000m_0_2v4`, `_s1` to `_s85`, `t1l/slave_1000m_p100_2v4`, `t1l/master_1000m_2v4`) | With the echo of the standard hybrid, the SLAVE MSE ends 1.95 to 4.35 dB above the bound on the 82 of 85 seeds that converge, and on the other three it still falls at the end of the measure. Of the seeds that converge, the five that start from preset class 3 end 1.95 to 2.21 dB above, and the 77 that start from class 2 end 3.12 to 4.35 dB above. MASTER at phase 64 ends 6.8 dB above. No run makes a wrong decision. The reference receiver on the same samples reaches -27.40 dB. A mode in which the FFE postcursors and the DFE taps trade against each other has time constants above 100,000 symbols at the training step, so the floor that the preset leaves stays. Presets designed for that mode, with a longer lock dwell, reached -25.37 dB for MASTER at 2.4 Vpp but cost decisions at 1.0 Vpp. |
+| Converged MSE on 1,000 m at 2.4 Vpp (`t1l/target_mse_slave_1000m_0_2v4`, `_s1` to `_s405`, `_h1` to `_h81`, `t1l/slave_1000m_p100_2v4`, `t1l/master_1000m_2v4`) | With the echo of the standard hybrid, the SLAVE MSE ends 1.93 to 4.36 dB above the bound on the 394 of 405 seeds that converge, and on the other eleven it still falls (eight) or rises (three) at the end of the measure. Of the seeds that converge, the 18 that start from preset class 3 end 1.93 to 2.29 dB above, and the 376 that start from class 2 end 3.09 to 4.36 dB above. MASTER at phase 64 ends 6.8 dB above. No run makes a wrong decision. The reference receiver on the same samples reaches -27.40 dB. A mode in which the FFE postcursors and the DFE taps trade against each other has time constants above 100,000 symbols at the training step, so the floor that the preset leaves stays. Presets designed for that mode, with a longer lock dwell, reached -25.37 dB for MASTER at 2.4 Vpp but cost decisions at 1.0 Vpp. The MSE can also rise late in TRACK, by about 1 dB for about 200,000 symbols on one of 81 seeds held longer, and on others it moves by less, most often down (see the target row). The rise comes from the offset loop. In TRACK it takes only the ADC code of each update strobe (one symbol in 16 at the reset `DECIM`) at the step shift of 14, so its estimate averages one code in 16 and its error changes over about 262,144 symbols, the loop's time constant there. No later loop removes the DC that this leaves at the slicer. In a probe that held the estimate at 0 in TRACK, which is not in the project, seed 10197 converged lower and its MSE stayed steady up to TRACK symbol 1,572,864. An offset loop that takes every code in TRACK at a smaller step would hold the estimate closer, and is not built. |
 | MASTER runs on 1,000 m after a preset retry (`t1l/target_mse_master_1000m_0_1v0`, `_0_2v4`, each also `_s1` to `_s5`, `t1l/target_ser_master_1000m_0_1v0`, `t1l/target_power_master_1000m_0_1v0`, `t1l/corner_max_echo_master`, `t1l/target_startup_master_1000m_0_1v0_s3`) | In the MASTER role the phase is fixed, and where the far-end cursor falls about half a symbol from the FFE's fixed cursor tap, TRAIN stays at -9 to -11.5 dB from every preset. Each preset retry now moves the phase half a symbol, so these runs reach TRACK within 85,301 symbols, but at the moved phase they make 6 to 175 wrong decisions (SER 8.75e-5 over 2,000,000 symbols at 1.0 Vpp) and end 1.1 to 7.6 dB above the bound, converged over the seeds. On the worst seed (2.4 Vpp, phase 78) the reference receiver itself reaches only -15.01 dB. A phase search with a finer step than half a symbol is not built. |
 | Wrong decisions after lock (`t1l/target_startup_slave_10m_0_1v0_s1`, `t1l/target_startup_master_200m_0_2v4_s2`, `_1000m_0_1v0_s1`, `_800m_0_1v0_s3`, `t1l/slave_1000m_m100_1v0`) | The MSE criterion of lock passes while 2 to 11,194 of the 16,384 decisions after lock are wrong (2 of 100,000 for SLAVE at -100 ppm). On the SLAVE 10 m run and the MASTER 200 m and 800 m runs the preset class is chosen from a line-level window that started before the far end and reads several dB low, so the class is one or two too high. On 10 m the timing bias of that class then settles the phase past the half-symbol point, and every decision belongs to the next symbol. The two-error runs on 1,000 m sit within 1.3 dB of the reference receiver and are noise events at the bound. |
-| Converged MSE on 1,000 m at 1.0 Vpp, SLAVE (`t1l/target_mse_slave_1000m_0_1v0_s2`, `_s5`) | 1.19 and 1.32 dB over the bound of -20.21 dB against the target of 1 dB, on two of six seeds. On both the mean rises by 0.23 dB from the first window to the second, so the MSE still creeps up late in TRACK and fails the convergence check too. The reference receiver reaches -19.95 dB there. This target had no design round of its own. It was found missed when the seeds were added. |
+| Converged MSE on 1,000 m at 1.0 Vpp, SLAVE (`t1l/target_mse_slave_1000m_0_1v0_s2`, `_s5`) | 1.19 and 1.32 dB over the bound of -20.21 dB against the target of 1 dB, on two of six seeds. On both the mean rises by 0.23 dB from the first window to the second, so the MSE still creeps up late in TRACK and fails the convergence check too. A probe that held the offset estimate at 0 in TRACK, which is not in the project, brought both within 1 dB of the bound (one of them with 2 wrong decisions), so the offset loop described in the 2.4 Vpp row is the likely cause. The reference receiver reaches -19.95 dB there. This target had no design round of its own. It was found missed when the seeds were added. |
 | Echo cost at 1.0 Vpp (`t1l/target_echo_slave_1000m_0_1v0_s1` to `_s3`, `_s5`, `_s10`, `_s15`, `_s23`, `_s25`, `_s27` to `_s29`, `_s38` to `_s40`, `_s42`, `_s44`, `_s46`, `_s49`, `_s51` to `_s53`, `_s57`, `_s63`, `_s64`, `_s68`, `_s73`, `_s75`, `t1l/target_echo_master_1000m_0_1v0_s1`, `_s4`, `_s5`) | SLAVE 0.20 to 0.77 dB where both runs converge, over 0.5 dB on 11 of those 70 seeds. On 16 more seeds the run with the echo fails the convergence check. On ten its MSE still falls at the end of the measure, and on six it rises by up to 0.56 dB, so the MSE with the echo can creep up late in TRACK, and the cost read there reaches 1.11 dB. MASTER 0.72 dB on one seed, and on two the run without the echo ends 1.71 and 2.70 dB over the bound and gives no reference. This target had no design round of its own. It was found missed when the seeds were added. |
 | Echo cost at 2.4 Vpp (`t1l/target_echo_slave_1000m_0_2v4`, `_s1` to `_s5`, `t1l/target_echo_master_1000m_0_2v4`, `_s1` to `_s5`) | 1.30 dB and 1.00 dB on the first seed against the target of 0.5 dB, and on the added seeds the run without the echo ends 1.81 to 6.88 dB over the bound, because of the MSE floor in the first row, so no seed gives a clean reference. |
 | MASTER phase write of 16 codes in TRACK on 1,000 m (`t1l/t3_master_phase_write_1000m_1v0`, `_2v4`) | After the walk the MSE is 2.1 dB (1.0 Vpp) and 5.9 dB (2.4 Vpp) worse than before it, against 1 dB plus the change of the bound, and the 1.0 Vpp run makes 7 wrong decisions in the 50,240 checked. |
