@@ -530,6 +530,7 @@ package amq_t1l_tests_target_pkg;
     longint first = CONVERGED_SYMBOLS;
     real check_sum = 0.0;
     longint check_count = 0;
+    int logged = 0;
     real lowest_db = 0.0;
     real highest_db = 0.0;
     env.note($sformatf("holding TRACK up to symbol %0d",
@@ -550,8 +551,9 @@ package amq_t1l_tests_target_pkg;
       end
       mean_db = mse_port_db((monitor.mse_sum - sum_before) /
                             real'(monitor.mse_count - count_before));
-      if (window == 0 || mean_db < lowest_db) lowest_db = mean_db;
-      if (window == 0 || mean_db > highest_db) highest_db = mean_db;
+      if (logged == 0 || mean_db < lowest_db) lowest_db = mean_db;
+      if (logged == 0 || mean_db > highest_db) highest_db = mean_db;
+      logged++;
       env.note($sformatf("MSE port %.2f dB over TRACK symbols %0d to %0d", mean_db, start,
                          start + MSE_WINDOW_SYMBOLS));
 
